@@ -1,0 +1,116 @@
+// One-read one-write RAM wrapper with a registered read port.
+module kd_ram_1r1w #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic             i_clk,
+    input  logic             i_wr_en,
+    input  logic [   AW-1:0] i_wr_addr,
+    input  logic [WIDTH-1:0] i_wr_data,
+    input  logic             i_rd_en,
+    input  logic [   AW-1:0] i_rd_addr,
+    output logic [WIDTH-1:0] o_rd_data
+);
+
+`ifdef KD_ASAP7_MACROS
+  // MACRO MAPPING
+  // Tiles of fakeregfile 128x64, 64x64 or 32x46; narrower last column is padded.
+  localparam int unsigned TILE_D = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
+  localparam int unsigned TILE_W = (TILE_D == 32) ? 46 : 64;
+  localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+  localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam int unsigned TAW = $clog2(TILE_D);
+  localparam int unsigned RSW = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  logic [COLS*TILE_W-1:0] wr_data_pad;
+  logic [ROWS-1:0][COLS*TILE_W-1:0] rd_tile;
+  logic [RSW-1:0] rd_row_r;
+
+  assign wr_data_pad = {{(COLS * TILE_W - WIDTH) {1'b0}}, i_wr_data};
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    logic wr_sel;
+    logic rd_sel;
+    if (ROWS > 1) begin : g_dec
+      assign wr_sel = (i_wr_addr[AW-1:TAW] == RSW'(r));
+      assign rd_sel = (i_rd_addr[AW-1:TAW] == RSW'(r));
+    end else begin : g_one
+      assign wr_sel = 1'b1;
+      assign rd_sel = 1'b1;
+    end
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      if (TILE_D == 128) begin : g_128
+        fakeregfile_128x64 u_rf (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_rd_en & rd_sel),
+            .raddr_in (i_rd_addr[TAW-1:0]),
+            .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
+            .wen_in   (i_wr_en & wr_sel),
+            .waddr_in (i_wr_addr[TAW-1:0]),
+            .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
+            .wmask_in ({TILE_W{1'b1}})
+        );
+      end else if (TILE_D == 64) begin : g_64
+        fakeregfile_64x64 u_rf (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_rd_en & rd_sel),
+            .raddr_in (i_rd_addr[TAW-1:0]),
+            .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
+            .wen_in   (i_wr_en & wr_sel),
+            .waddr_in (i_wr_addr[TAW-1:0]),
+            .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
+            .wmask_in ({TILE_W{1'b1}})
+        );
+      end else begin : g_32
+        fakeregfile_32x46 u_rf (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .ren_in   (i_rd_en & rd_sel),
+            .raddr_in (i_rd_addr[TAW-1:0]),
+            .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
+            .wen_in   (i_wr_en & wr_sel),
+            .waddr_in (i_wr_addr[TAW-1:0]),
+            .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
+            .wmask_in ({TILE_W{1'b1}})
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) rd_row_r <= (ROWS > 1) ? RSW'(i_rd_addr >> TAW) : '0;
+  end
+
+  assign o_rd_data = rd_tile[rd_row_r][WIDTH-1:0];
+
+`else
+  // SIMULATION AND SMALL ARRAYS
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] rd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_en) mem[i_wr_addr] <= i_wr_data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) rd_data_r <= mem[i_rd_addr];
+  end
+
+  assign o_rd_data = rd_data_r;
+`endif
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A read of the address written in the same cycle is undefined in the macros.
+  a_no_rw_collision :
+  assert property (@(posedge i_clk) !(i_wr_en && i_rd_en && (i_wr_addr == i_rd_addr)));
+  a_wr_addr_range :
+  assert property (@(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH));
+  a_rd_addr_range :
+  assert property (@(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH));
+`endif
+
+endmodule

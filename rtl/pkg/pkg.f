@@ -1,0 +1,2 @@
+rtl/pkg/kd_pkg.sv
+rtl/pkg/kd_gf_pkg.sv
