@@ -1,0 +1,155 @@
+Microarchitecture
+=================
+
+The adapter is one module, ``kd_adapter``, on one clock and one synchronous reset. The transmit path is a
+fixed-rate pipeline that emits a flit in every flit slot, and the receive path is a fixed-rate pipeline with
+no backpressure into the lanes. Credits guarantee space in every receive buffer, so nothing between the
+packer and the receive buffers can stall.
+
+.. code-block:: text
+
+   AXI sub/mgr --+                                                       +--> AXI sub/mgr
+   AXI4-Stream --+--> kd_link_tx ---> kd_tx_fec ---> kd_lane ==lanes==>  |
+   LL in --------+    (msgq, packer,   (CRC, RS       (stripe, map,      |
+                       retry)           encoder)       spares)           |
+                                                                         |
+   lanes ==> kd_lane ---> kd_rs_dec ---> kd_link_rx ---> class buffers --+--> AXI4-Stream
+             (deskew,  |  (syndromes,     (CRC check, sequence,
+              align)   |   fast path,      NAK, segments, LL joiner)
+                       |   BM, Chien,
+                       |   Forney)
+                       +--> kd_ll_port (LL tap) --> LL out, verdicts
+
+   kd_train (sideband, link states)   kd_regs (APB, counters, interrupt)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - folder
+     - job
+   * - ``kd_axi_bridge``
+     - ``rtl/bridge``
+     - AXI subordinate and manager ports to and from four class message streams
+   * - ``kd_stream``
+     - ``rtl/bridge``
+     - four stream channels to and from four class message streams
+   * - ``kd_ll_port``
+     - ``rtl/bridge``
+     - LL holding register, LL tap on raw beat 0, LL output and verdicts
+   * - ``kd_link_tx``
+     - ``rtl/link_tx``
+     - eight transmit class queues (``kd_tx_msgq``), ``kd_flit_packer`` and ``kd_retry``
+   * - ``kd_tx_fec``
+     - ``rtl/fec``
+     - CRC-32 and Reed-Solomon encoder at 512 bits per cycle
+   * - ``kd_rs_dec``
+     - ``rtl/rs_dec``
+     - receive flit buffer, syndromes, fast path, Berlekamp-Massey, Chien, Forney
+   * - ``kd_link_rx``
+     - ``rtl/link_rx``
+     - raw CRC and correction term (``kd_crc_rx``, ``kd_crc_fix``), ``kd_rx_unpack``, ``kd_ll_join`` and
+       eight receive class buffers (``kd_rx_msgbuf``)
+   * - ``kd_lane``
+     - ``rtl/lane``
+     - striping, lane map, spares, deskew, flit alignment, training patterns
+   * - ``kd_train``
+     - ``rtl/train``
+     - sideband, bring-up, mode switch agreement, retrain, lane repair, link-down
+   * - ``kd_regs``
+     - ``rtl/regs``
+     - APB4 registers, counters and interrupt
+
+The stream channels' 8 KiB receive buffers are ``kd_rx_msgbuf`` instances inside ``kd_link_rx``, like the
+buffers of the AXI classes. Keeping all eight receive buffers together lets one fragment bus feed them and
+one credit counter block report them.
+
+Message streams
+---------------
+
+Between the bridges and the link layer every class is a stream of messages, each a sequence of 512-bit
+lines with start and end marks and a byte count in the last line (``kd_line_t``). A transmit class queue
+turns its lines into a window of the next 16 words, from which the packer takes any number of words per
+cycle. At the receiver each delivered beat carries up to three fragment descriptors (``kd_frag_t``), and
+each class buffer assembles its fragments into lines, starting every message on a new line.
+
+Transmit path
+-------------
+
+1. The bridges write messages into the class queues.
+2. The packer starts a flit in every slot. It decides beat 0 as late as it can, so an LL message that
+   arrives one cycle before a beat 0 still makes it. Bulk classes share the rest by weighted round robin,
+   each within its credit, and the packer follows the segment rules of ``interface.rst``.
+3. Payload flits get the next sequence number and are written to the replay buffer beat by beat, with their
+   packed end and whether LL rode beat 0.
+4. During a replay the bulk comes from the replay buffer and the header is built new.
+5. ``kd_tx_fec`` inserts CRC and parity, and ``kd_lane`` stripes the beat onto the lanes.
+
+Receive path
+------------
+
+1. ``kd_lane`` registers the lanes, deskews, maps logical lanes and delivers beats with a flit number.
+2. ``kd_ll_port`` reads beat 0 straight from the lane layer and emits the LL message before any check.
+3. ``kd_rs_dec`` buffers the flit, computes syndromes as beats arrive and solves each codeword, on the fast
+   path for up to two errors per codeword and otherwise through Berlekamp-Massey, Chien and Forney. A flit's
+   status leaves as soon as it is solved, so statuses can pass each other. Corrected beats leave in flit
+   order.
+4. ``kd_link_rx`` computes the raw CRC at line rate and adds a correction term that is linear in the error
+   values, taken from a constant table by position, so the CRC verdict does not wait for corrected beats.
+5. In flit order, a flit whose CRC passes gives its ack and credit update to the transmit side, and its bulk
+   segments go to the class buffers if its sequence number is the expected one.
+6. LL verdicts leave per flit as soon as the flit's status and CRC term are known.
+
+Latency budgets
+---------------
+
+.. list-table:: Budgets at x16, in cycles
+   :header-rows: 1
+
+   * - path
+     - budget
+   * - LL input handshake to beat 0 at the PHY pins
+     - 8, of which up to 4 wait for the next slot
+   * - PHY pins to first LL output beat
+     - 5
+   * - LL total, channel delay excluded
+     - 14 (specification)
+   * - last beat at the receive pins to verdict, up to two errors per codeword
+     - 10 (specification): lanes 3, syndromes 1, fast path 4, CRC term and verdict 2
+   * - same, any correctable pattern
+     - 40 (specification); internal budget 28: lanes 3, syndromes 1, BM 8, Chien 2, Forney 3, CRC and
+       verdict 3, slack 8
+   * - decoder throughput
+     - one codeword every 2 cycles for every correctable pattern
+   * - stream credit loop, ``PHY_DLY=32``, every codeword on the slow path
+     - 150, which 8 KiB at 54 bytes per cycle covers
+
+Memories
+--------
+
+Every array sits behind ``kd_ram_1r1w`` or ``kd_ram_1p``. In simulation they are plain arrays. For
+synthesis (``KD_ASAP7_MACROS``) arrays are tiled from the ASAP7 fake register files (1R1W 128x64, 64x64,
+32x46) and fake RAMs (one port 256x256, 64x256). A read of the address written in the same cycle is
+undefined in the macros, so the wrapper asserts that it never happens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - size
+     - wrapper
+   * - replay buffer
+     - 256 x 512 (64 flits)
+     - 1R1W, sixteen 128x64 register files
+   * - receive flit buffer
+     - 64 x 512 (16 flits)
+     - 1R1W, eight 64x64 register files
+   * - stream receive buffers
+     - 4 x 128 x 512
+     - 1R1W, eight 128x64 register files each
+   * - AXI receive buffers
+     - 128, 32, 128 and 32 lines of 512 bits
+     - 1R1W

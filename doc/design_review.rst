@@ -1,0 +1,122 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements
+and the plan. They worked concrete cases through it and reported faults they could show. A second review of
+the plan added cases R1 to R5, and the protocol models added the cases marked M. The table keeps each
+failing case, its severity, the fix now in the specification, and the test or run that covers it. Whether a
+covering test passes today is in ``known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A flit with stream data in words 1 to 15 and no LL is NAKed. The replay rebuilt those words as LL or
+       null, losing 56 bytes and parsing word 16 as a segment header.
+     - high
+     - A replay entry keeps the whole bulk area and an LL flag. Bulk in words 1 to 15 is resent as stored,
+       and a waiting LL message rides an inserted idle flit. The replay buffer is 1R1W, because the first
+       replay read can meet the last write.
+     - ``dr1_replay_bulk_w1``, ``link_tx_retry``
+   * - DR2
+     - An error in the LL descriptor gives the speculative copy tag 13 while the corrected tag is 5. The
+       verdict for 5 hits an older message and copy 13 never gets one. A flipped LL bit gives a copy without
+       a verdict or a verdict without a copy.
+     - high
+     - Every copy carries its raw tag and a 4-bit receive index, and its one verdict echoes both. The final
+       copy carries the corrected tag and the same index. Hidden and spurious messages have defined single
+       verdicts.
+     - ``fec16_storm``, ``link_rx_unpack``, ``bridge_ll``
+   * - DR3
+     - A slow-path flit delays the verdict of the fast-path flit behind it to 24 cycles.
+     - high
+     - Statuses and LL verdicts leave per flit as soon as they are known, out of order. Bulk, sequence
+       checks, acks and credits stay in order.
+     - ``rs_dec_directed``, ``fec16_storm``
+   * - DR4
+     - Stream only, 16 parity, every codeword on the slow path, 32 cycles of channel delay: a credit loop of
+       about 167 cycles gives 90.8% goodput from 8 KiB.
+     - high
+     - A 28-cycle internal slow-path budget, credit taken at placement, and a 150-cycle credit loop budget.
+     - ``stream_goodput``
+   * - DR5
+     - Two LL messages accepted on consecutive cycles: the second waits a full extra slot, 16 to 17 cycles.
+     - high
+     - One holding register, ready low until beat 0 takes the message, one LL message per flit slot.
+     - ``ll_cut``, ``dr5_ll_b2b``
+   * - DR6
+     - The header carrying the last credit report of an exhausted stream class fails its CRC. Nothing is
+       unreported afterwards, so the class is never reported again and the sender waits forever.
+     - high
+     - Round-robin refresh of every class when none has unreported units, and at least every eighth
+       header.
+     - ``dr6_lost_credit``, ``link_tx_packer``
+   * - DR7
+     - With 64 flits outstanding valid acks span 65 values. A 64-value window discards the ack after a full
+       buffer, or every NAK naming the last acked flit.
+     - high
+     - Ack validity (a - last_acked) mod 1024 <= (newest_sent - last_acked) mod 1024, and a NAK naming
+       last_acked is valid. The message model covers a full window across the wrap.
+     - ``make model``, ``dr7_nak_wrap``, ``link_tx_retry``
+   * - DR8
+     - 16 parity with three or more errors per codeword: the receiver would switch before the first control
+       flit's verdict, on unchecked counts, and control flits did not name the target mode.
+     - high
+     - Control flits name the target mode and the slots left. The receiver acts only on a control flit whose
+       CRC passed. A retrain resumes in the mode last agreed.
+     - ``mode_walk``, ``make model``
+   * - DR9
+     - A step from 16 to 8 parity with flits unacked: a flit replayed after the switch has stale CRC and
+       parity words inside the new bulk area, parsed as segments.
+     - high
+     - A replay pads from the stored end to the current bulk end with a null segment.
+     - ``mode_switch_replay``, ``link_tx_retry``
+   * - DR10
+     - The header fields left 5 bits of credit count, forcing 265-byte credit units.
+     - medium
+     - The ack carries 7 bits, resolved against the 65-value window, and the credit count has 8 bits.
+     - ``link_tx_retry`` (ack expansion at every window position), ``make model``
+   * - DR11
+     - At x8 the flit slot is 8 cycles and beat 0 takes two, so LL latency is about 17 to 18 cycles.
+     - medium
+     - The 14-cycle figure stays. x8 is measured and listed as a known miss.
+     - ``ll_cut`` at x8 (``mode_walk`` reports it); ``known_issues.rst``
+   * - R1
+     - A retrain during a switch to a smaller slot space came up in the new mode and replayed stored flits
+       packed for the old, larger space, truncating them under the CRC.
+     - high
+     - While a switch is unfinished in either direction, a retrain brings the link up in the mode with the
+       larger slot space and the switch runs again.
+     - ``make model`` (mode-switch model), ``mode_switch_replay``
+   * - R2
+     - Backlogged 4-byte stream packets: one flit carries 27 packets of one channel, needing 27 buffer line
+       writes in four cycles against one write per cycle.
+     - high
+     - The packer writes at most four lines per class per flit and starts at most one segment per class per
+       beat, and each receive buffer has a small write queue.
+     - ``link_tx_packer``, ``link_rx_msgbuf``
+   * - R3
+     - Continuous LL traffic during a replay of a flit with bulk in words 1 to 15: every slot inserts an LL
+       flit and the stored flit is never sent.
+     - high
+     - The stored flit is always sent straight after one inserted LL flit, and LL ready is held low while
+       the next slot is reserved for it.
+     - ``link_tx_retry``, ``dr1_replay_bulk_w1``
+   * - R4
+     - Link-up in the middle of an input packet delivered its tail as a complete packet.
+     - medium
+     - After link-up a channel that was in the middle of a packet discards until its TLAST.
+     - ``bridge_stream``, ``link_down_up``
+   * - R5
+     - Three control flits lost to a burst, the fourth on the slow path: its verdict came 11 cycles after
+       the switch.
+     - high
+     - The countdown is sized for the fourth control flit's worst-case verdict including the wait for flit
+       order: slots left 24, 23, 22, 21.
+     - ``mode_walk``, ``make model``

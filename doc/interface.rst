@@ -1,0 +1,653 @@
+Kitale-D2D interface specification
+==================================
+
+Kitale-D2D joins two dies over 16 data lanes and 2 spare lanes per direction, each carrying 32 bits per
+cycle of one 480 MHz clock. The far end is always another ``kd_adapter``. Traffic moves in 256-byte flits
+protected by a Reed-Solomon code chosen at run time, a CRC-32 and go-back-N replay. The adapter carries an
+AXI4 subordinate and manager pair, four AXI4-Stream channels on one port, and a low-latency (LL) message
+class that is delivered before its flit is checked.
+
+This document is what verification works from. Everything seen at the ports and registers is given here,
+together with the flit format that both ends must agree on. The AXI message formats on the link are in
+``messages.rst`` and the sideband, training and link state details in ``link.rst``.
+
+Clock and reset
+---------------
+
+Every port, the PHY interface and APB run on ``i_clk``. ``i_rst_n`` is a synchronous active-low reset of
+the whole adapter. The PHY delivers receive data already retimed to ``i_clk``, so the block has no clock
+crossing.
+
+- While ``i_rst_n`` is low, and in the first cycle after it rises, every ready and valid output is low. No
+  port accepts a transfer while the logic behind it is in reset.
+- From the second cycle after reset, APB accesses complete normally, and AXI requests are accepted and
+  answered with SLVERR because the link is down. Stream input is accepted and discarded, and LL input is
+  held off (``o_ll_ready`` low) until the link is up.
+- A reset of one adapter alone looks to the other like a peer restart: the sideband of the reset adapter
+  goes quiet and then starts a new bring-up, and the other adapter takes its link down (see link-down
+  below) before training again.
+- After reset the link stays down until firmware sets ``CTRL.LINK_EN``.
+
+Ports
+-----
+
+Names follow the house convention: ``i_`` inputs, ``o_`` outputs. AXI and AXI4-Stream signals keep their
+standard meaning.
+
+.. list-table:: Clock, reset, straps and status
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``i_clk``
+     - 1
+     - 480 MHz clock
+   * - ``i_rst_n``
+     - 1
+     - synchronous active-low reset
+   * - ``i_leader``
+     - 1
+     - strap: this adapter wins a mode-switch tie; exactly one of the two adapters has it set
+   * - ``o_irq``
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``o_link_up``
+     - 1
+     - the link is up and flits flow
+   * - ``o_tx_flit_start``
+     - 1
+     - trace output, high in the cycle in which the first lane word of a flit leaves on ``o_phy_tx_data``
+
+.. list-table:: PHY and sideband
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``o_phy_tx_data``
+     - 18 x 32
+     - transmit lanes 0 to 17, one word per lane per cycle, lanes 16 and 17 are spares
+   * - ``i_phy_rx_data``
+     - 18 x 32
+     - receive lanes, retimed; physical lane i may be wired to the peer's lane i or 17-i
+   * - ``o_sb_tx_valid``, ``o_sb_tx_data``
+     - 1, 8
+     - sideband transmit, one byte per cycle when valid
+   * - ``i_sb_rx_valid``, ``i_sb_rx_data``
+     - 1, 8
+     - sideband receive
+
+.. list-table:: AXI4 subordinate port (``i_s_axi_*``, ``o_s_axi_*``) and manager port (``o_m_axi_*``, ``i_m_axi_*``)
+   :header-rows: 1
+
+   * - channel
+     - fields
+   * - AW, AR
+     - valid, ready, id[5:0], addr[63:0], len[7:0], size[2:0], burst[1:0], lock, cache[3:0], prot[2:0],
+       qos[3:0], region[3:0]
+   * - W
+     - valid, ready, data[255:0], strb[31:0], last
+   * - B
+     - valid, ready, id[5:0], resp[1:0]
+   * - R
+     - valid, ready, id[5:0], data[255:0], resp[1:0], last
+
+.. list-table:: AXI4-Stream
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``i_s_axis_tvalid``, ``o_s_axis_tready``
+     - 1, 1
+     - input handshake
+   * - ``i_s_axis_tdata``, ``i_s_axis_tkeep``
+     - 512, 64
+     - data; ``tkeep`` is contiguous from byte 0, and only the last beat of a packet may be partial
+   * - ``i_s_axis_tlast``, ``i_s_axis_tdest``
+     - 1, 2
+     - end of packet, channel 0 to 3
+   * - ``o_m_axis_tvalid``, ``i_m_axis_tready``
+     - 1, 1
+     - output handshake
+   * - ``o_m_axis_tdata``, ``o_m_axis_tkeep``, ``o_m_axis_tlast``, ``o_m_axis_tdest``
+     - 512, 64, 1, 2
+     - as the input
+   * - ``o_m_axis_tuser``
+     - 1
+     - with ``tlast``: the packet was cut by a link-down and is incomplete
+
+.. list-table:: LL input, output and verdict
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``i_ll_valid``, ``o_ll_ready``
+     - 1, 1
+     - input handshake, one message per transfer
+   * - ``i_ll_data``
+     - 448
+     - message bytes, byte k at bits [8k+7:8k]
+   * - ``i_ll_tag``, ``i_ll_len``
+     - 8, 6
+     - tag chosen by the sender, length 1 to 56 bytes
+   * - ``o_llo_valid``
+     - 1
+     - output beat valid; a copy is two consecutive beats, no backpressure
+   * - ``o_llo_data``
+     - 256
+     - message bytes 0 to 31 in the first beat, 32 to 55 in the second (upper 8 bytes zero)
+   * - ``o_llo_last``
+     - 1
+     - second beat of a copy
+   * - ``o_llo_final``
+     - 1
+     - the copy is a corrected final copy and gets no verdict
+   * - ``o_llo_tag``, ``o_llo_len``, ``o_llo_index``
+     - 8, 6, 4
+     - tag and length as received, receive index of the copy
+   * - ``o_llv_valid``
+     - 1
+     - one verdict
+   * - ``o_llv_index``, ``o_llv_tag``
+     - 4, 8
+     - the receive index and the tag exactly as they were emitted with the copy
+   * - ``o_llv_commit``
+     - 1
+     - 1 commit, 0 poison
+   * - ``o_llv_reason``
+     - 2
+     - 0 commit, 1 corrected, 2 uncorrectable or CRC failed, 3 aborted by retrain or link-down
+
+.. list-table:: APB4
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - 1 each
+     - APB4 control
+   * - ``i_apb_paddr``, ``i_apb_pwdata``, ``i_apb_pstrb``, ``i_apb_pprot``
+     - 12, 32, 4, 3
+     - byte address, write data, byte strobes, protection (ignored)
+   * - ``o_apb_pready``, ``o_apb_prdata``, ``o_apb_pslverr``
+     - 1, 32, 1
+     - completion; PSLVERR on an unmapped address
+
+Flits
+-----
+
+A flit is 256 bytes sent as four 512-bit beats. Flit byte b lies in beat b/64 at bits [8(b mod 64)+7 :
+8(b mod 64)]. A word is four bytes, little-endian, so word w holds bytes 4w to 4w+3 and lies in beat w/16 at
+bits [32(w mod 16)+31 : 32(w mod 16)].
+
+At x16, logical lane i carries bits [32i+31 : 32i] of one beat per cycle, so a flit takes 4 cycles. At x8,
+logical lanes 0 to 7 carry the low half of a beat (bits [255:0]) in one cycle and the high half in the next,
+so a flit takes 8 cycles. The transmitter sends a flit in every flit slot while the link is up.
+
+.. list-table:: Flit words (t = 0, 4 or 8)
+   :header-rows: 1
+
+   * - words
+     - content
+   * - 0
+     - header
+   * - 1 to 15
+     - LL descriptor and message when the header's LL bit is set, otherwise bulk
+   * - 16 to 62-t
+     - bulk
+   * - 63-t
+     - CRC-32
+   * - 64-t to 63
+     - RS parity
+
+Header
+~~~~~~
+
+.. list-table:: Header word (word 0)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [1:0]
+     - type
+     - 0 idle, 1 payload, 2 control, 3 reserved (a flit of type 3 is treated as failed)
+   * - [2]
+     - LL
+     - words 1 to 15 carry an LL message
+   * - [12:3]
+     - sequence
+     - payload flits only; 0 in idle and control flits
+   * - [19:13]
+     - ack
+     - low 7 bits of the sender's cumulative ack
+   * - [20]
+     - NAK
+     - the ack field names the last good flit and a replay is requested
+   * - [23:21]
+     - credit class
+     - class of the credit update
+   * - [31:24]
+     - credit count
+     - cumulative freed units of that class, modulo 256
+
+Payload flits carry at least one bulk segment, consume the next sequence number and are kept for replay.
+Idle flits carry no bulk but may carry an LL message, acks and credits. Control flits carry the
+mode-switch countdown. Idle and control flits are never replayed.
+
+LL message
+~~~~~~~~~~
+
+When the LL bit is set, word 1 is the descriptor and words 2 to 15 are the 56 message bytes (message byte k
+is flit byte 8+k). Bytes beyond the length are zero.
+
+.. list-table:: LL descriptor (word 1)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [7:0]
+     - tag
+   * - [13:8]
+     - length in bytes, 1 to 56
+   * - [31:14]
+     - zero
+
+Bulk segments
+~~~~~~~~~~~~~
+
+The bulk area starts at word 1, or at word 16 when an LL message rides in the flit, and ends at word 62-t.
+Segments tile it exactly. Every segment starts with a header word.
+
+.. list-table:: Segment header
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [3:0]
+     - kind
+     - 0 null, 1 control, 8 to 15 bulk class 0 to 7
+   * - [4]
+     - SOM
+     - a message starts with this segment
+   * - [5]
+     - EOM
+     - the message ends with this segment
+   * - [15:8]
+     - length
+     - bulk: data bytes that follow (1 to 244), occupying ceil(length/4) words; null: the number of words
+       that follow the header (0 to 61); control: 4
+   * - [31:16], [7:6]
+     - zero
+     -
+
+A null segment pads unused space so that the receiver never walks word by word. The transmitter follows
+these rules, and a receiver may rely on them:
+
+- at most two segment headers start in one beat, and at most one of them per class;
+- at most four receive-buffer lines are written per class by one flit (a line is written when it fills or
+  when a message ends in it);
+- a replay may add one null segment where the stored flit ended, so a receiver handles up to three segment
+  headers in one beat.
+
+Control flits
+~~~~~~~~~~~~~
+
+A control flit (type 2) holds a control segment at word 1 (kind 1, length 4), its data word at word 2, and
+a null segment from word 3 to the bulk end.
+
+.. list-table:: Control word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [1:0]
+     - target FEC mode (0 off, 1 8 parity, 2 16 parity)
+   * - [2]
+     - target width (1 = x8)
+   * - [7:6]
+     - index of this control flit, 0 to 3
+   * - [15:8]
+     - flit slots from this flit to the first flit sent in the new mode
+   * - other
+     - zero
+
+FEC and CRC
+~~~~~~~~~~~
+
+The flit forms two shortened Reed-Solomon codewords RS(128, 128-2t) over GF(2^8) with the field polynomial
+x^8+x^4+x^3+x^2+1 (0x11D), alpha = 0x02 and generator roots alpha^1 to alpha^2t. Codeword A holds the even
+flit bytes and codeword B the odd ones, in flit order, the first byte being the highest-degree coefficient.
+The code is systematic and the 2t parity symbols of each codeword are the last ones, so the parity fills
+the last 4t flit bytes. The three modes are FEC off (t = 0), 8 parity (t = 4) and 16 parity (t = 8).
+
+The CRC is the zlib CRC-32 (reflected polynomial 0x04C11DB7, initial value and final XOR 0xFFFFFFFF) over
+flit bytes 0 to 251-4t, stored little-endian in word 63-t. It covers the header. A flit whose CRC fails
+after correction is dropped whole, header included.
+
+.. list-table:: Slot space by mode
+   :header-rows: 1
+
+   * - mode
+     - t
+     - bulk end word
+     - CRC word
+     - slot bytes (words 1 to 62-t)
+   * - FEC off
+     - 0
+     - 62
+     - 63
+     - 248
+   * - 8 parity
+     - 4
+     - 58
+     - 59
+     - 232
+   * - 16 parity
+     - 8
+     - 54
+     - 55
+     - 216
+
+Bulk classes and credits
+------------------------
+
+Bulk traffic travels in eight classes. Each class is a first-in first-out message stream from the
+transmitting bridge to the peer's receive buffer of that class, so order holds within a class. Nothing
+orders one class against another.
+
+.. list-table:: Classes
+   :header-rows: 1
+
+   * - class
+     - content
+     - receive buffer (64-byte lines)
+   * - 0
+     - AXI write request (AW and its W beats)
+     - 128
+   * - 1
+     - AXI read request (AR)
+     - 32
+   * - 2
+     - AXI read response (R beats)
+     - 128
+   * - 3
+     - AXI write response (B)
+     - 32
+   * - 4 to 7
+     - stream channels 0 to 3
+     - 128 each (8 KiB)
+
+Every message starts on a new 64-byte line of the receive buffer, and one credit unit is one line. The
+transmitter holds a credit counter per class, starting at the peer's buffer size at link-up, and takes
+credit when it places words in a flit. A receiver frees a line when it has been read out to the user port,
+and reports the cumulative number of freed lines of one class, modulo 256, in every header it sends. It
+picks the class with the most unreported lines. When no class has unreported lines, and in at least every
+eighth header regardless, it reports the classes in round robin, so a report lost with a dropped header is
+repeated. Credits are taken only from flits whose CRC passes.
+
+Sequence numbers, acks and replay
+---------------------------------
+
+Payload flits carry 10-bit sequence numbers, starting at 0 after link-up. At most 64 payload flits are
+unacked at any time.
+
+- The receiver delivers a payload flit whose CRC passes and whose sequence number is the expected one, and
+  advances its cumulative ack. It drops a duplicate, and it drops every flit after a gap until the expected
+  flit arrives.
+- Every header carries the low 7 bits of the cumulative ack. The transmitter expands the field against its
+  last acked sequence number, last_acked + ((ack - last_acked) mod 128), and accepts the result a when
+  (a - last_acked) mod 1024 <= (newest_sent - last_acked) mod 1024. With a full window this admits 65
+  values. Anything else is discarded and counted in ``CNT_BAD_ACK``.
+- A receiver sends a NAK once per error episode: in the next header after the first failing or
+  out-of-order flit, and again only after the expected flit has arrived. The NAK's ack field names the last
+  good flit. A NAK naming last_acked is valid.
+- A valid NAK starts a replay from the flit after its ack field, also while a replay is running. A replay
+  resends the stored flits in order with fresh headers (ack, NAK, credit update). New payload flits wait
+  until the replay has sent the newest stored flit.
+- When no ack advances for ``REPLAY_TIMEOUT`` cycles while flits are unacked, the transmitter replays from
+  the oldest unacked flit. After ``REPLAY_LIMIT`` replays without progress it requests a retrain. A retrain
+  keeps the sequence numbers and stored flits and replays from the oldest unacked flit afterwards.
+- A stored flit keeps its whole bulk area. Where it carried an LL message in words 1 to 15, the replay gives
+  those words a fresh LL message or a null segment. Where it carried bulk there, the bulk is resent as
+  stored, and a waiting LL message rides an idle flit inserted just before it. The slot after such an
+  inserted flit always carries the stored flit, and LL input is held off for it, so no accepted LL message
+  waits more than one slot. Where the current mode has a larger bulk area than the stored flit, a null
+  segment pads from the stored end to the new bulk end.
+
+LL messages
+-----------
+
+An LL message is accepted by one handshake on ``i_ll_valid``/``o_ll_ready``. The adapter holds one message.
+``o_ll_ready`` stays low from the accepting cycle until the next flit's beat 0 has taken the message, so at
+most one message is accepted per flit slot and none waits more than one slot. LL messages have no credit and
+are never replayed.
+
+At the receiver the message leaves as a speculative copy before FEC or CRC are done, with the tag and
+length from the raw descriptor and a 4-bit receive index that counts every emitted copy. Every speculative
+copy gets exactly one verdict, keyed by its index and its tag as emitted. Verdicts may come out of the order
+of the copies.
+
+.. list-table:: LL verdicts
+   :header-rows: 1
+
+   * - case
+     - verdict
+     - after it
+   * - CRC passes, no correction in bytes 0 to 63 of the flit
+     - commit
+     -
+   * - CRC passes after a correction in bytes 0 to 63
+     - poison, reason 1
+     - the corrected copy, ``o_llo_final`` set, corrected tag, same index
+   * - uncorrectable, or CRC fails
+     - poison, reason 2
+     - nothing; the message is lost
+   * - flit cut by a retrain or link-down before its last beat arrived
+     - poison, reason 3
+     - nothing
+   * - the raw LL bit was set by an error (corrected header has no LL)
+     - poison, reason 1 (CRC passes) or 2
+     - nothing
+   * - the corrected header shows LL but the raw one did not
+     - one poison (reason 1) with a new index, and no speculative copy
+     - the corrected copy with that index, ``o_llo_final`` set
+
+Final copies need no verdict. Speculative copies have priority on the output, and a final copy waits for a
+free pair of cycles. The latency limits are the specification's: at most 14 cycles from the input
+handshake to the peer's first output beat at x16, channel delay excluded, and a verdict at most 10 cycles
+after the flit's last beat at the receive pins when each codeword has at most two symbol errors, and at
+most 40 cycles for any correctable pattern.
+
+AXI4
+----
+
+The subordinate port carries the local manager's requests to the peer, and the manager port issues the
+peer's requests locally. Data is 256 bits, IDs 6 bits and addresses 64 bits. Every burst type and length is
+carried, and exclusive accesses pass through with their response. Up to 32 reads and 32 writes are
+outstanding on each port; the subordinate holds ``awready`` or ``arready`` low at the limit.
+
+- Order: writes with one ID complete in issue order, and so do reads with one ID, end to end. A read and a
+  write to the same address travel in different classes, so their order is free, exactly as between AXI
+  read and write channels.
+- Responses and requests use separate classes and credits, so responses always drain.
+- Link-down: the subordinate answers every outstanding and every new request with SLVERR (a read gets
+  ``len+1`` R beats with RLAST on the last, a write one B after its last W beat) until link-up. The manager
+  port completes bursts already issued, sending missing W beats with WSTRB zero, and drops their responses.
+
+AXI4-Stream
+-----------
+
+The input port takes packets on four channels selected by ``tdest``. Each channel is credited separately
+against an 8 KiB receive buffer at the peer, so a stalled channel never blocks another. The output port
+delivers whole packets; beats of one packet are never interleaved with another channel's.
+
+- Link-down: a packet partly delivered at the receiver ends with a beat that has ``tlast`` and ``tuser``
+  set. Input is accepted and discarded while the link is down, and counted in ``CNT_STREAM_DROP``. After
+  link-up a channel that was in the middle of a packet keeps discarding until that packet's ``tlast``, so a
+  packet is delivered whole or not at all.
+
+Link control
+------------
+
+``link.rst`` describes the sideband messages, training, lane repair and link states. The behaviour seen at
+the ports is as follows.
+
+- Bring-up starts when ``CTRL.LINK_EN`` is set on both adapters. The adapters exchange parameters over the
+  sideband, train all 18 lanes, find the lane map, reversal and bad lanes, deskew, and start flits at an
+  agreed boundary in the mode written to ``MODE_REQ`` (the leader's request wins if they differ).
+- Mode or width switch: a write to ``MODE_REQ`` while the link is up starts a switch. Both adapters agree
+  over the sideband; when both request at once, the leader's request wins and the other is dropped. Each
+  transmitter then packs flits to the smaller of the old and new slot space, waits until every stored flit
+  packed for more space has been acked, and sends four control flits naming the target mode and the slots
+  left (24, 23, 22 and 21 from the first). Payload continues between them. The receiver switches at the
+  named flit boundary on any control flit whose CRC passes. No bulk is lost, and payload stops for at most
+  256 cycles. ``STATUS.SWITCH_BUSY`` is set until both directions have switched; a write to ``MODE_REQ``
+  while it is set is kept and starts the next switch when the current one ends.
+- Lane repair: when the corrected symbols of one lane exceed ``REPAIR_THRESH``, the receiver asks the peer
+  to mirror that lane onto a spare and moves its map at a flit boundary. Payload does not stop. A repair
+  request during a mode switch waits until the switch ends.
+- Retrain (replay limit, lost flit alignment, or ``CTRL.RETRAIN``): lanes train again, link-layer state
+  survives, and flits cut by the retrain give their LL copies an aborted verdict. A retrain brings the link up
+  in the mode last agreed, except that while a switch is unfinished in either direction it comes up in
+  whichever of the old and new modes has the larger slot space and runs the switch again.
+- Link-down (``CTRL.LINK_EN`` cleared, a peer restart, a failed retrain, or a sideband time-out): the adapter
+  completes everything it accepted as described for each port, flushes the LL holding register (counted in
+  ``CNT_LL_FLUSH``) and gives pending LL copies an aborted verdict. The next link-up starts from fresh
+  sequence numbers and credits once all queues are empty.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - AXI read and write to one address
+     - different classes; the order is free
+   * - two AXI requests with one ID
+     - complete in issue order
+   * - LL message and bulk data sent in the same cycle
+     - independent; LL takes beat 0 of the next flit, bulk fills the rest
+   * - two LL messages offered back to back
+     - the second is accepted after the first has been placed in a beat 0
+   * - both adapters request a mode switch at once
+     - the leader's request wins; the other adapter's request is dropped and ``MODE_REQ`` reads back the
+       agreed mode
+   * - firmware writes ``MODE_REQ`` during a switch
+     - the write is kept and starts a new switch after the current one
+   * - lane repair requested during a mode switch
+     - the repair waits until the switch ends
+   * - NAK arrives during a replay
+     - the replay restarts from the flit after the NAK's ack
+   * - APB write to a counter while it counts
+     - the write clears the counter; the event of that cycle is lost
+
+Registers
+---------
+
+Registers are 32 bits at 12-bit byte addresses. Unlisted addresses read 0 and answer PSLVERR. Counters are
+32-bit, saturate, and clear on any write. ``sw/kd_regs.h`` has the same map for software.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4B44_0100
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] LINK_EN: 1 brings the link up and keeps it up, 0 takes it down with a drain. [1] RETRAIN:
+       writing 1 starts a retrain, reads 0. Reset 0
+   * - 0x008
+     - MODE_REQ
+     - RW
+     - [1:0] FEC (0 off, 1 8 parity, 2 16 parity), [2] WIDTH (1 = x8). Before link-up the mode to come up in;
+       while up a write starts a switch. Reset 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - [3:0] link state, [4] link up, [5] switch busy, [7:6] transmit FEC, [8] transmit width, [10:9]
+       receive FEC, [11] receive width, [12] leader strap, [17:16] spares in use
+   * - 0x010
+     - WRR
+     - RW
+     - weight of class c in bits [4c+3:4c], 0 counts as 1. Reset 0x1111_1111
+   * - 0x014
+     - REPLAY_TIMEOUT
+     - RW
+     - [15:0] cycles without ack progress before a timeout replay. Reset 1024
+   * - 0x018
+     - REPLAY_LIMIT
+     - RW
+     - [7:0] replays without progress before a retrain request. Reset 8
+   * - 0x01C
+     - LANE_STATUS
+     - RO
+     - [17:0] bad physical lanes, [18] reversed, [23:20] logical lane on spare 0 with [24] valid, [28:25]
+       logical lane on spare 1 with [29] valid
+   * - 0x020
+     - REPAIR_THRESH
+     - RW
+     - [15:0] corrected symbols on one lane that start a repair, 0 turns repair off. Reset 0
+   * - 0x030
+     - IRQ_STATUS
+     - RW1C
+     - [0] link up, [1] link down, [2] uncorrectable flit, [3] replay, [4] retrain, [5] LL poison, [6] mode
+       switch done, [7] lane repair, [8] ack or NAK discarded
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - the same bits. Reset 0
+   * - 0x040
+     - CNT_CORRECTED
+     - counter
+     - corrected symbols
+   * - 0x044
+     - CNT_UNCORR
+     - counter
+     - uncorrectable flits
+   * - 0x048
+     - CNT_CRC_FAIL
+     - counter
+     - flits whose CRC failed after correction
+   * - 0x04C
+     - CNT_REPLAY
+     - counter
+     - replays started
+   * - 0x050
+     - CNT_LL_POISON
+     - counter
+     - LL poison verdicts
+   * - 0x054
+     - CNT_BAD_ACK
+     - counter
+     - acks and NAKs discarded by the validity rule
+   * - 0x058
+     - CNT_STREAM_DROP
+     - counter
+     - stream beats discarded while the link was down
+   * - 0x05C
+     - CNT_LL_FLUSH
+     - counter
+     - LL messages flushed at link-down
+   * - 0x060
+     - CNT_RETRAIN
+     - counter
+     - retrains
+   * - 0x080 + 4i
+     - CNT_LANE_ERR[i]
+     - counter
+     - corrected symbols on physical receive lane i, i = 0 to 17

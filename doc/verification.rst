@@ -1,0 +1,151 @@
+Verification plan
+=================
+
+We verify the adapter at two levels. The hardest units have testbenches of their own, and two complete
+adapters run back to back through a lane model under a class-based, constrained-random testbench. One
+transaction-level reference model, written from ``interface.rst`` without reading the RTL, feeds the
+scoreboard. Expected values come from that model or from an independent implementation (galois and reedsolo
+for Reed-Solomon, zlib for the CRC), never from the design. Vectors are written at test time into the build
+folder.
+
+Every test runs under Verilator with assertions on, from random initial state (``--x-assign unique
+--x-initial unique`` at build, ``+verilator+rand+reset+2`` at run), on a fixed seed. A cycle watchdog ends a
+hung run as a failure. ``make test`` runs every test in ``dv/tests.list``; ``make test TEST=name SEED=n
+PHY_DLY=n`` runs one. A test that measures a target prints a ``RESULT`` line with the figure and the target.
+
+Testbench
+---------
+
+- Lane model, one per direction: ``PHY_DLY`` cycles of channel delay, per-lane skew of 0 to 4 cycles, lane
+  reversal, random symbol errors aimed at exact codeword symbols (it follows ``o_tx_flit_start`` and the
+  flit layout), bursts, a stuck lane, uncorrectable flits, and sideband delay and corruption.
+- Generators: AXI managers on both subordinate ports and memory models behind both manager ports, stream
+  sources on all four channels and sinks with random ``tready``, LL sources, and an APB driver.
+- Scoreboard: every bulk message exactly once and in order per class, channel and AXI ID; AXI data end to
+  end; every LL copy exactly one verdict with the rules of ``interface.rst``; LL and verdict latencies.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - unit
+     - what it checks
+   * - ``rs_dec_rand``, ``rs_dec_directed``
+     - ``kd_rs_dec``
+     - decode of 0 to t and more than t errors in every mode against galois and reedsolo vectors, errors in
+       parity, beat 0, positions 0 and 127, bursts, slow-path flits followed by fast ones, status before
+       beats, latency and throughput
+   * - ``fec_tx``, ``fec_crc_rx``
+     - ``kd_tx_fec``, ``kd_crc_rx``, ``kd_crc_fix``
+     - CRC and parity against zlib and reedsolo in every mode with mode changes between flits; the CRC
+       correction term for random error patterns
+   * - ``link_tx_packer``, ``link_tx_retry``
+     - ``kd_link_tx``
+     - flit tiling and packer rules, efficiency with 1,024-byte messages, WRR shares, LL take latency,
+       credit reports; NAK mid-window, NAK of the oldest flit at wrap, NAK during a replay, timeout replay,
+       full window, DR1 and DR9 replays, the protocol-model counterexamples
+   * - ``link_rx_unpack``, ``link_rx_msgbuf``
+     - ``kd_link_rx``
+     - every acceptance case, NAK once per episode, a corrupted header, LL verdict cases, out-of-order
+       statuses, three segment headers in a beat, line writes from short messages
+   * - ``bridge_axi``, ``bridge_stream``, ``bridge_ll``
+     - ``kd_axi_bridge``, ``kd_stream``, ``kd_ll_port``
+     - AXI bursts with mixed IDs and backpressure, 32 outstanding, link-down at every stage; stream
+       packets from 1 byte on four channels and link-down mid-packet; LL lengths 1 to 56, verdict keys,
+       link-down with copies pending
+   * - ``lane_train_bringup``, ``regs_apb``
+     - ``kd_lane``, ``kd_train``, ``kd_regs``
+     - bring-up with skew, reversal and a stuck lane in both widths; every register, W1C, counters, an
+       access in the first cycle after reset
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - requirement or case
+     - pass condition
+   * - ``e2e_basic``
+     - two adapters end to end, FEC off, replay on, random CRC errors
+     - scoreboard clean
+   * - ``ll_cut``
+     - LL latency with every bulk class saturated
+     - worst case at most 14 cycles at x16; histogram printed
+   * - ``fec16_storm``
+     - up to eight symbol errors in every codeword, 16 parity, ``PHY_DLY=32``
+     - zero replays, no lost slot, verdicts within 10 cycles (at most two errors per codeword) and 40
+       cycles
+   * - ``mode_walk``
+     - firmware mode and width switches under traffic
+     - no bulk loss, at most 256 cycles without payload per switch, both ends agree
+   * - ``stream_goodput``
+     - stream goodput, 1,024-byte packets, 16 parity, errors in every codeword
+     - at least 97% of 207.36 Gb/s, zero replays
+   * - ``replay_goodput``
+     - one uncorrectable flit per 1,000, 8 parity, ``PHY_DLY=32``
+     - at least 95% of the same run without errors; nothing lost, duplicated or reordered
+   * - ``dr1_replay_bulk_w1``
+     - DR1, R3
+     - replayed flits with and without LL in beat 0, LL waiting
+   * - ``dr5_ll_b2b``
+     - DR5
+     - back-to-back LL messages within 14 cycles each
+   * - ``dr6_lost_credit``
+     - DR6
+     - the run finishes after the last credit report of an exhausted class is lost
+   * - ``dr7_nak_wrap``
+     - DR7, NAK of the oldest flit at sequence wrap
+     - replay from the oldest flit with 64 outstanding
+   * - ``hdr_corrupt``
+     - a corrupted header whose acks and credits must be discarded
+     - scoreboard clean, no credit or ack taken from it
+   * - ``lost_ack_timeout``
+     - a lost ack leads to a timeout replay
+     - replay counted, scoreboard clean
+   * - ``ll_in_replayed_flit``
+     - an LL message in a flit that is later replayed
+     - one verdict per copy, the message is not replayed
+   * - ``mode_switch_replay``
+     - a mode switch while a replay is in progress, DR9, R1
+     - no bulk loss
+   * - ``spare_repair``
+     - a spare lane brought in under traffic
+     - payload continues, scoreboard clean
+   * - ``reset_a_mid_traffic``
+     - reset of one adapter alone in mid-traffic; APB and AXI access in the first cycle after reset
+     - access answered as specified, link comes back
+   * - ``link_down_up``
+     - link-down and link-up under traffic
+     - SLVERR, stream ``tuser`` on cut packets, aborted LL verdicts, R4
+
+Cover points
+------------
+
+The scoreboard and the assertions count these; a run reports each that was never hit.
+
+- Flit types idle, payload and control; LL present with and without bulk in words 1 to 15.
+- Replay started by NAK, by timeout, and by a NAK during a replay; sequence wrap with a full window.
+- Decoder outcomes clean, fast path, slow path and uncorrectable in every mode.
+- LL verdict reasons 0 to 3, final copies, hidden and spurious messages.
+- Mode switch in each direction of slot space, width switch, lane repair, retrain, link-down.
+- AXI SLVERR on link-down, stream ``tuser`` on a cut packet.
+
+Protocol models
+---------------
+
+``make model`` runs the Murphi models of ``protocol_model.rst`` with rumur. It runs outside CI.
+
+Mutants
+-------
+
+Thirty one-line RTL faults are drawn once by ``scripts/mutants.py`` with ``shuf`` across the units, half in
+control logic, each with an operator from a fixed list, and kept in ``dv/mutants/mutants.tsv`` as old text,
+new text and the test that catches it. They are deliberate test bugs and are applied to a copy of the tree,
+never to the product. The rows of a unit join ``make mutants`` (and so CI) once its own tests pass; those
+units are named in ``dv/mutants/enabled.list``. A build error or a wall-clock time-out is not a kill; the
+testbench's cycle watchdog is.

@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants/mutants.tsv and run each against its test on a copy."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\(!", "("),
+    (r" \^ ", " | "),
+    (r"'0", "'1"),
+]
+CONTROL_WORDS = ("if (", "valid", "ready", "state", "count", "cnt", "ptr", "credit", "seq", "ack",
+                 "nak", "take", "_en", "flush", "replay", "last", "first", "som", "eom")
+
+
+def candidate_lines(path):
+    lines = []
+    in_asserts = False
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if "ASSERTIONS" in stripped or stripped.startswith("`ifndef SYNTHESIS"):
+                in_asserts = True
+            if in_asserts and stripped.startswith("endmodule"):
+                in_asserts = False
+            if in_asserts or not stripped or stripped.startswith("//"):
+                continue
+            if re.match(r"(input|output|logic|typedef|localparam|parameter|module|import|`)", stripped):
+                continue
+            code = stripped.split("//", 1)[0]
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, code):
+                    kind = "control" if any(word in code for word in CONTROL_WORDS) else "data"
+                    mutated = text.rstrip("\n").replace(
+                        re.search(pattern, text).group(0), replacement, 1)
+                    lines.append((number, kind, text.rstrip("\n"), mutated))
+                    break
+    return lines
+
+
+def shuf_pick(items, count, seed):
+    if count <= 0 or not items:
+        return []
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        source.write(random.Random(seed).randbytes(1 << 16))
+    listing = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                         input=listing, capture_output=True, text=True, check=True).stdout
+    os.unlink(source.name)
+    return [items[int(x)] for x in out.split()]
+
+
+def read_table():
+    path = os.path.join(ROOT, TABLE)
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+
+
+def write_table(rows):
+    path = os.path.join(ROOT, TABLE)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree "
+                     "and run against its test. Drawn by scripts/mutants.py draw; rows are only added.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    candidates = []
+    for path in args.files:
+        candidates += [(path, *c) for c in candidate_lines(path) if (path, str(c[0])) not in taken]
+    control = [c for c in candidates if c[2] == "control"]
+    data = [c for c in candidates if c[2] == "data"]
+    n_control = (args.count + 1) // 2
+    picked = shuf_pick(control, n_control, args.seed)
+    picked += shuf_pick(data, args.count - len(picked), args.seed + 1)
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for path, number, kind, old, new in picked:
+        rows.append({"id": next_id, "unit": args.unit, "file": path, "line": number, "kind": kind,
+                     "old": old.strip(), "new": new.strip(), "test": args.test, "waiver": ""})
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(picked)} rows for {args.unit}")
+
+
+def apply_and_run(row, jobs_per_run):
+    work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not hits:
+        return row, "GONE", "line no longer in the file"
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    result = subprocess.run(
+        [sys.executable, os.path.join(work, "scripts", "run_tests.py"), "--root", work,
+         "--test", row["test"], "--jobs", "1", "--build-jobs", str(jobs_per_run), "--known", "/dev/null"],
+        capture_output=True, text=True)
+    output = result.stdout
+    if "build failed" in output:
+        return row, "NOBUILD", "mutant does not build"
+    if "wall-clock time-out" in output:
+        return row, "TIMEOUT", "wall-clock time-out is no kill"
+    if result.returncode != 0:
+        return row, "KILLED", ""
+    return row, "SURVIVED", ""
+
+
+def run(args):
+    enabled_path = os.path.join(ROOT, "dv/mutants/enabled.list")
+    enabled = set()
+    if os.path.exists(enabled_path):
+        with open(enabled_path) as handle:
+            enabled = {l.split("#", 1)[0].strip() for l in handle if l.split("#", 1)[0].strip()}
+    rows = [r for r in read_table() if r["unit"] in enabled and (not args.unit or r["unit"] == args.unit)]
+    if not rows:
+        print("no mutant rows enabled")
+        print("0 passed, 1 failed")
+        return 1
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, note in pool.map(lambda r: apply_and_run(r, 1), rows):
+            ok = status == "KILLED" or (status == "SURVIVED" and row["waiver"])
+            passed += ok
+            failed += not ok
+            print(f"{status:8s} mutant {row['id']:>3} {row['unit']} {row['file']}:{row['line']} "
+                  f"by {row['test']} {note}{' waived: ' + row['waiver'] if row['waiver'] else ''}",
+                  flush=True)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--unit", required=True)
+    p_draw.add_argument("--test", required=True)
+    p_draw.add_argument("--count", type=int, required=True)
+    p_draw.add_argument("--seed", type=int, default=7)
+    p_draw.add_argument("files", nargs="+")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--unit", default="")
+    p_run.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.cmd == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+"""Build and run the self-checking simulations listed in dv/tests.list."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import shlex
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique", "-O3",
+    "-CFLAGS", "-O1", "rtl/lint.vlt",
+]
+FAIL_MARKS = ("TEST FAILED", "Assertion failed", "%Error", "%Fatal")
+
+_build_locks = {}
+_build_locks_guard = threading.Lock()
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = shlex.split(line)
+            tests.append({"name": fields[0], "top": fields[1], "flist": fields[2], "gen": fields[3:]})
+    return tests
+
+
+def read_known(path):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split("#", 1)[0].strip() for line in handle if line.split("#", 1)[0].strip()}
+
+
+def build(test, root, build_root, jobs):
+    key = hashlib.sha1(f"{test['top']}:{test['flist']}".encode()).hexdigest()[:8]
+    mdir = os.path.join(build_root, "obj", f"{test['top']}_{key}")
+    with _build_locks_guard:
+        lock = _build_locks.setdefault(mdir, threading.Lock())
+    with lock:
+        binary = os.path.join(mdir, "sim")
+        stamp = os.path.join(mdir, "ok")
+        if os.path.exists(stamp):
+            return binary, None
+        os.makedirs(mdir, exist_ok=True)
+        cmd = ["verilator", *VERILATOR_FLAGS, "-f", test["flist"], "--top-module", test["top"],
+               "-Mdir", mdir, "-o", "sim", "--build-jobs", str(jobs)]
+        log = os.path.join(mdir, "build.log")
+        with open(log, "w") as out:
+            result = subprocess.run(cmd, cwd=root, stdout=out, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return None, log
+        open(stamp, "w").close()
+        return binary, None
+
+
+def run_one(test, args, root, build_root):
+    start = time.time()
+    binary, build_log = build(test, root, build_root, args.build_jobs)
+    if binary is None:
+        return test["name"], "FAIL", f"build failed, see {os.path.relpath(build_log, root)}", time.time() - start
+    run_dir = os.path.join(build_root, "run", f"{test['name']}_s{args.seed}_d{args.phy_dly}")
+    os.makedirs(run_dir, exist_ok=True)
+    log_path = os.path.join(run_dir, "sim.log")
+    with open(log_path, "w") as log:
+        if test["gen"]:
+            gen = [sys.executable, os.path.join(root, test["gen"][0]), *test["gen"][1:],
+                   "--seed", str(args.seed), "--out", run_dir]
+            result = subprocess.run(gen, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                return test["name"], "FAIL", "vector generator failed", time.time() - start
+        cmd = [binary, f"+TEST={test['name']}", f"+SEED={args.seed}", f"+PHY_DLY={args.phy_dly}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{args.seed + 1}"]
+        try:
+            result = subprocess.run(cmd, cwd=run_dir, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            return test["name"], "FAIL", f"wall-clock time-out after {args.timeout} s", time.time() - start
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    for line in text.splitlines():
+        if line.startswith("RESULT "):
+            print(f"  {test['name']}: {line}", flush=True)
+    if code == 0 and "TEST PASSED" in text and not any(mark in text for mark in FAIL_MARKS):
+        return test["name"], "PASS", "", time.time() - start
+    reason = next((l for l in text.splitlines() if any(m in l for m in FAIL_MARKS)), f"exit code {code}")
+    return test["name"], "FAIL", reason.strip()[:200], time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", default="", help="comma-separated test names; all when empty")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--phy-dly", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_failures.list")
+    parser.add_argument("--root", default=ROOT)
+    parser.add_argument("--build-root", default="")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    build_root = os.path.abspath(args.build_root or os.path.join(root, "build", "test"))
+    tests = read_list(os.path.join(root, args.list))
+    known = read_known(os.path.join(root, args.known))
+    if args.test:
+        wanted = args.test.split(",")
+        missing = [name for name in wanted if name not in {t["name"] for t in tests}]
+        if missing:
+            print(f"unknown test: {' '.join(missing)}")
+            print("0 passed, 1 failed")
+            return 1
+        tests = [t for t in tests if t["name"] in wanted]
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, args, root, build_root) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, reason, seconds = future.result()
+            if status == "FAIL" and name in known:
+                status = "KNOWN"
+            results.append((name, status))
+            print(f"{status:5s} {name} ({seconds:.0f} s) {reason}", flush=True)
+
+    passed = sum(1 for _, s in results if s == "PASS")
+    failed = sum(1 for _, s in results if s == "FAIL")
+    known_failed = [n for n, s in results if s == "KNOWN"]
+    if known_failed:
+        print(f"known failures, listed in doc/known_issues.rst: {' '.join(sorted(known_failed))}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
