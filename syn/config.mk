@@ -4,7 +4,8 @@ export DESIGN_NAME      ?= kd_adapter
 export DESIGN_NICKNAME  ?= $(DESIGN_NAME)
 export KD_ROOT          ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES     = $(foreach f,$(shell grep -v '^\s*\#' $(KD_ROOT)/rtl/kd_adapter.f),$(KD_ROOT)/$(f))
+export KD_FILELIST      ?= rtl/kd_adapter.f
+export VERILOG_FILES     = $(foreach f,$(shell grep -v "^\s*\#" $(KD_ROOT)/$(KD_FILELIST)),$(KD_ROOT)/$(f))
 export VERILOG_DEFINES   = -D KD_ASAP7_MACROS
 export SDC_FILE          = $(KD_ROOT)/syn/constraint.sdc
 

@@ -1,5 +1,5 @@
 # Slow-corner timing of a synthesized netlist (no placement, ideal clock)
-foreach lib [glob $::env(KD_LIB_DIR)/*.lib] { read_liberty $lib }
+foreach lib $::env(KD_LIBS) { read_liberty $lib }
 read_verilog $::env(KD_NETLIST)
 link_design $::env(KD_TOP)
 read_sdc $::env(KD_ROOT)/syn/constraint.sdc
