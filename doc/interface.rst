@@ -484,8 +484,10 @@ AXI4-Stream
 -----------
 
 The input port takes packets on four channels selected by ``tdest``. Each channel is credited separately
-against an 8 KiB receive buffer at the peer, so a stalled channel never blocks another. The output port
-delivers whole packets; beats of one packet are never interleaved with another channel's.
+against an 8 KiB receive buffer at the peer. The input port takes beats in order, so when the peer stalls
+one channel long enough for its transmit queue to fill, a beat for that channel holds the input port for
+every channel until the queue drains. The output port delivers whole packets, and
+beats of one packet are never interleaved with another channel's.
 
 - Link-down: a packet partly delivered at the receiver ends with a beat that has ``tlast`` and ``tuser``
   set. Input is accepted and discarded while the link is down, and counted in ``CNT_STREAM_DROP``. After

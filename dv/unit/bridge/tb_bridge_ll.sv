@@ -1,0 +1,653 @@
+// LL port: holding register against a slot model, raw-beat tap, verdicts from a receive model.
+module tb_bridge_ll;
+  import kd_pkg::*;
+
+  localparam int unsigned WATCHDOG = 300000;
+  localparam int unsigned DRAIN = 64;
+
+  // ===================== DUT =====================
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  logic i_link_down = 1'b1;
+  logic i_abort = 1'b0;
+  logic i_rx_en = 1'b0;
+  logic ll_valid, ll_ready;
+  logic [LL_W-1:0] ll_data;
+  logic [LL_TAG_W-1:0] ll_tag;
+  logic [LL_LEN_W-1:0] ll_len;
+  logic tx_valid;
+  logic [LL_W-1:0] tx_data;
+  logic [LL_TAG_W-1:0] tx_tag;
+  logic [LL_LEN_W-1:0] tx_len;
+  logic tx_take, tx_block;
+  logic raw_valid;
+  kd_beat_t raw_beat;
+  logic [BEAT_IDX_W-1:0] raw_idx;
+  kd_ll_meta_t ll_meta;
+  logic vd_valid;
+  logic [LL_IDX_W-1:0] vd_index;
+  logic [LL_TAG_W-1:0] vd_tag;
+  kd_llv_reason_e vd_reason;
+  logic fc_valid, fc_ready, fc_hidden;
+  logic [LL_IDX_W-1:0] fc_index;
+  logic [LL_TAG_W-1:0] fc_tag;
+  logic [LL_LEN_W-1:0] fc_len;
+  logic [LL_W-1:0] fc_data;
+  logic llo_valid, llo_last, llo_final;
+  logic [LL_OUT_W-1:0] llo_data;
+  logic [LL_TAG_W-1:0] llo_tag;
+  logic [LL_LEN_W-1:0] llo_len;
+  logic [LL_IDX_W-1:0] llo_index;
+  logic llv_valid, llv_commit;
+  logic [LL_IDX_W-1:0] llv_index;
+  logic [LL_TAG_W-1:0] llv_tag;
+  logic [1:0] llv_reason;
+  logic evt_flush;
+
+  kd_ll_port #(
+      .DRAIN_CYCLES(DRAIN)
+  ) dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_link_down (i_link_down),
+      .i_abort     (i_abort),
+      .i_rx_en     (i_rx_en),
+      .i_ll_valid  (ll_valid),
+      .o_ll_ready  (ll_ready),
+      .i_ll_data   (ll_data),
+      .i_ll_tag    (ll_tag),
+      .i_ll_len    (ll_len),
+      .o_tx_valid  (tx_valid),
+      .o_tx_data   (tx_data),
+      .o_tx_tag    (tx_tag),
+      .o_tx_len    (tx_len),
+      .i_tx_take   (tx_take),
+      .i_tx_block  (tx_block),
+      .i_raw_valid (raw_valid),
+      .i_raw_beat  (raw_beat),
+      .i_raw_idx   (raw_idx),
+      .o_ll_meta   (ll_meta),
+      .i_vd_valid  (vd_valid),
+      .i_vd_index  (vd_index),
+      .i_vd_tag    (vd_tag),
+      .i_vd_reason (vd_reason),
+      .i_fc_valid  (fc_valid),
+      .o_fc_ready  (fc_ready),
+      .i_fc_hidden (fc_hidden),
+      .i_fc_index  (fc_index),
+      .i_fc_tag    (fc_tag),
+      .i_fc_len    (fc_len),
+      .i_fc_data   (fc_data),
+      .o_llo_valid (llo_valid),
+      .o_llo_data  (llo_data),
+      .o_llo_last  (llo_last),
+      .o_llo_final (llo_final),
+      .o_llo_tag   (llo_tag),
+      .o_llo_len   (llo_len),
+      .o_llo_index (llo_index),
+      .o_llv_valid (llv_valid),
+      .o_llv_index (llv_index),
+      .o_llv_tag   (llv_tag),
+      .o_llv_commit(llv_commit),
+      .o_llv_reason(llv_reason),
+      .o_evt_flush (evt_flush)
+  );
+
+  always #1 i_clk = ~i_clk;
+
+  // ===================== STATE =====================
+  typedef struct {
+    logic [LL_W-1:0]     data;
+    logic [LL_TAG_W-1:0] tag;
+    logic [LL_LEN_W-1:0] len;
+  } msg_t;
+
+  typedef struct {
+    msg_t        msg;
+    int unsigned due;  // cycle by which the first beat must appear
+  } copy_t;
+
+  typedef struct {
+    logic [LL_IDX_W-1:0] index;
+    logic [LL_TAG_W-1:0] tag;
+    kd_llv_reason_e      reason;
+    int unsigned         due;
+    bit                  hidden;
+    msg_t                final_msg;
+  } verdict_t;
+
+  int unsigned errors = 0;
+  int seed = 1;
+  int unsigned cycle = 0;
+  bit rst_seen = 0;
+  int unsigned reset_edges = 0;
+
+  // transmit side
+  msg_t held[$];  // accepted, not yet taken or flushed
+  int unsigned next_len = 1;
+  int unsigned accepted = 0, taken = 0, flushed = 0, slots = 0;
+  bit ll_shown = 0;
+  msg_t ll_msg;
+  int unsigned slot_phase = 0;
+  bit block_slot = 0;
+  int unsigned user_pct = 80;
+
+  // receive side
+  int unsigned beat_gap = 1;  // 1 at x16, 2 at x8
+  int unsigned flit_beat = 0;
+  int unsigned gap_count = 0;
+  bit rx_running = 0;
+  int unsigned tap_len = 1;
+  copy_t spec_expect[$];  // taps awaiting their output copy
+  msg_t final_expect[$];  // final copies handed over, awaiting output
+  logic [LL_IDX_W-1:0] final_index_expect[$];
+  msg_t flit_msg;
+  bit flit_ll;  // current flit carries a copy
+  bit flit_cut_pending = 0;
+  bit cur_copy_seen = 0;
+  logic [LL_IDX_W-1:0] cur_copy_index;
+  logic [LL_TAG_W-1:0] cur_copy_tag;
+  bit pending[16];
+  logic [LL_TAG_W-1:0] pending_tag[16];
+  int unsigned pending_since[16];
+  bit issued[16];
+  kd_llv_reason_e issued_reason[16];
+  bit expect_aborted[16];
+  verdict_t vd_sched[$];
+  verdict_t fc_q[$];  // final copies to hand over, in order
+  verdict_t hidden_wait[$];  // hidden copies waiting for their verdict
+  bit fc_shown = 0;
+  bit fc_shown_hidden;
+  int unsigned copies = 0, finals = 0, hiddens = 0, verdicts = 0, aborted = 0, swept = 0;
+  int unsigned commits = 0;
+  int unsigned max_first_delay = 0;
+  bit llo_second = 0;
+  bit llo_cur_final;
+  msg_t llo_cur;
+  bit drop_verdicts = 0;  // the receive model loses its verdicts at link-down
+  bit flit_beat_active = 0;  // a flit is between beat 0 and its last beat
+  bit req_down = 0;  // take the link down at the next drive edge
+  bit req_drop = 0;
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom_range(0, 99) < pct);
+  endfunction
+
+  task automatic fail(string msg);
+    $display("TEST FAILED: cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic msg_t random_msg(int unsigned len);
+    msg_t m;
+    m.data = '0;
+    for (int k = 0; k < LL_BYTES; k++) if (k < len) m.data[8*k+:8] = 8'($urandom);
+    m.tag = 8'($urandom);
+    m.len = 6'(len);
+    return m;
+  endfunction
+
+  function automatic kd_llv_reason_e random_reason();
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1: return LLV_CORRECTED;
+      2: return LLV_BAD;
+      default: return LLV_COMMIT;
+    endcase
+  endfunction
+
+  function automatic void clear_all();
+    held.delete();
+    spec_expect.delete();
+    final_expect.delete();
+    final_index_expect.delete();
+    vd_sched.delete();
+    fc_q.delete();
+    hidden_wait.delete();
+    for (int i = 0; i < 16; i++) begin
+      pending[i] = 0;
+      issued[i] = 0;
+      expect_aborted[i] = 0;
+    end
+    flit_beat = 0;
+    cur_copy_seen = 0;
+    llo_second = 0;
+    ll_shown = 0;
+    fc_shown = 0;
+  endfunction
+
+  function automatic int unsigned pending_count();
+    int unsigned n = 0;
+    for (int i = 0; i < 16; i++) n += pending[i];
+    return n;
+  endfunction
+
+  // ===================== OBSERVE =====================
+  always @(posedge i_clk) begin
+    cycle++;
+    if (reset_edges > 0 && (!i_rst_n || !rst_seen)) begin
+      if (ll_ready || fc_ready) fail("ready high in reset or the first cycle after");
+      if (llo_valid || llv_valid || tx_valid) fail("valid high in reset or the first cycle after");
+    end
+    rst_seen = i_rst_n;
+    if (!i_rst_n) reset_edges++;
+    if (i_rst_n) begin
+      // holding register
+      if (ll_ready && (tx_valid || tx_block || i_link_down))
+        fail("LL ready while full, blocked or down");
+      if (ll_valid && ll_ready) begin
+        held.push_back(ll_msg);
+        accepted++;
+        ll_shown = 0;
+      end
+      if (tx_take) begin
+        if (held.size() == 0) fail("take with nothing held");
+        else begin
+          if (tx_data != held[0].data || tx_tag != held[0].tag || tx_len != held[0].len)
+            fail("taken message differs from the accepted one");
+          void'(held.pop_front());
+          taken++;
+        end
+      end
+      if (evt_flush) begin
+        if (held.size() == 0) fail("flush with nothing held");
+        else void'(held.pop_front());
+        flushed++;
+      end
+
+      // output beats
+      if (llo_valid) begin
+        if (!llo_second) begin
+          if (llo_last) fail("copy starts with its last beat");
+          llo_cur_final = llo_final;
+          if (!llo_final) begin
+            if (spec_expect.size() == 0) begin
+              fail("speculative copy without a tap");
+            end else begin
+              automatic copy_t e = spec_expect.pop_front();
+              llo_cur = e.msg;
+              if (cycle > e.due) fail("first beat later than 2 cycles after raw beat 0");
+              if (cycle + 2 - e.due > max_first_delay) max_first_delay = cycle + 2 - e.due;
+              if (pending[llo_index]) fail("copy index still pending");
+              pending[llo_index] = 1;
+              pending_tag[llo_index] = llo_tag;
+              pending_since[llo_index] = cycle;
+              issued[llo_index] = 0;
+              expect_aborted[llo_index] = 0;
+              cur_copy_seen = 1;
+              cur_copy_index = llo_index;
+              cur_copy_tag = llo_tag;
+              copies++;
+            end
+          end else begin
+            if (final_expect.size() == 0) fail("final copy not handed over");
+            else begin
+              llo_cur = final_expect.pop_front();
+              if (llo_index != final_index_expect.pop_front()) fail("final copy index");
+              finals++;
+            end
+          end
+          if (llo_tag != llo_cur.tag || llo_len != llo_cur.len) fail("copy tag or length");
+          if (llo_data != llo_cur.data[LL_OUT_W-1:0]) fail("copy bytes 0 to 31");
+          llo_second = 1;
+        end else begin
+          if (!llo_last) fail("second beat without last");
+          if (llo_final != llo_cur_final) fail("final flag changed within a copy");
+          if (llo_data != {64'd0, llo_cur.data[LL_W-1:LL_OUT_W]}) fail("copy bytes 32 to 55");
+          if (llo_tag != llo_cur.tag) fail("tag changed within a copy");
+          llo_second = 0;
+        end
+      end else if (llo_second) begin
+        fail("copy beats not consecutive");
+        llo_second = 0;
+      end
+
+      // verdicts
+      if (llv_valid) begin
+        verdicts++;
+        if (llv_commit != (llv_reason == 2'(LLV_COMMIT))) fail("commit flag");
+        if (pending[llv_index]) begin
+          if (llv_tag != pending_tag[llv_index]) fail("verdict tag differs from the copy");
+          if (issued[llv_index]) begin
+            if (llv_reason != 2'(issued_reason[llv_index])) fail("verdict reason changed");
+          end else begin
+            if (llv_reason != 2'(LLV_ABORTED))
+              fail("verdict not issued by the receiver and not aborted");
+            if (expect_aborted[llv_index]) aborted++;
+            else swept++;
+          end
+          if (llv_reason == 2'(LLV_COMMIT)) commits++;
+          pending[llv_index] = 0;
+        end else if (hidden_wait.size() != 0 && llv_reason == 2'(LLV_CORRECTED)
+                     && llv_tag == hidden_wait[0].tag) begin
+          automatic verdict_t h = hidden_wait.pop_front();
+          final_index_expect.push_back(llv_index);
+          final_expect.push_back(h.final_msg);
+          hiddens++;
+        end else begin
+          fail($sformatf("verdict for index %0d with no copy pending", llv_index));
+        end
+      end
+
+      // final copies handed over
+      if (fc_valid && fc_ready) begin
+        automatic verdict_t f = fc_q.pop_front();
+        if (f.hidden) begin
+          if (final_expect.size() == 0 || final_index_expect.size() == 0)
+            fail("hidden final copy before its verdict");
+        end else begin
+          final_expect.push_back(f.final_msg);
+          final_index_expect.push_back(f.index);
+        end
+        fc_shown = 0;
+      end
+
+      // meta at the last raw beat, as the decoder samples it
+      if (raw_valid && raw_idx == 2'd3 && !i_abort) begin
+        if (ll_meta.emitted != flit_ll) fail("meta emitted flag");
+        if (flit_ll) begin
+          if (!cur_copy_seen) fail("meta without an output copy");
+          else if (ll_meta.index != cur_copy_index || ll_meta.tag != cur_copy_tag) fail("meta key");
+          else if (!drop_verdicts) begin
+            automatic verdict_t v;
+            v.index = ll_meta.index;
+            v.tag = ll_meta.tag;
+            v.reason = random_reason();
+            v.due = cycle + $urandom_range(4, 38);
+            v.hidden = 0;
+            v.final_msg = random_msg($urandom_range(1, 56));
+            v.final_msg.tag = ll_meta.tag ^ 8'h5A;
+            vd_sched.push_back(v);
+          end
+        end
+        cur_copy_seen = 0;
+      end
+      if (i_abort && flit_ll && flit_beat_active) begin
+        // copy cut before its last beat
+        if (cur_copy_seen) expect_aborted[cur_copy_index] = 1;
+        cur_copy_seen = 0;
+      end
+      if (vd_valid) begin
+        issued[vd_index] = 1;
+        issued_reason[vd_index] = vd_reason;
+      end
+    end
+  end
+
+  // ===================== DRIVE =====================
+  always @(negedge i_clk) begin
+    if (!i_rst_n) begin
+      ll_valid  <= 0;
+      tx_take   <= 0;
+      tx_block  <= 0;
+      raw_valid <= 0;
+      raw_idx   <= '0;
+      vd_valid  <= 0;
+      fc_valid  <= 0;
+      i_abort   <= 0;
+      ll_shown = 0;
+      fc_shown = 0;
+      flit_beat = 0;
+      gap_count = 0;
+      slot_phase = 0;
+      flit_beat_active = 0;
+    end else begin
+      // user input: every length in turn
+      if (!ll_shown && chance(user_pct)) begin
+        ll_shown = 1;
+        ll_msg   = random_msg(next_len);
+        next_len = (next_len == 56) ? 1 : next_len + 1;
+      end
+      ll_valid <= ll_shown;
+      ll_data  <= ll_msg.data;
+      ll_tag   <= ll_msg.tag;
+      ll_len   <= ll_msg.len;
+
+      // transmit slots: beat 0 every four cycles takes the held message
+      slot_phase = (slot_phase + 1) % 4;
+      if (slot_phase == 3) block_slot = chance(10);
+      tx_block <= block_slot && (slot_phase == 3 || slot_phase == 0);
+      tx_take  <= (slot_phase == 0) && tx_valid && !block_slot && !i_link_down;
+      if (slot_phase == 0) slots++;
+
+      // raw beats from the lane layer
+      i_abort   <= 0;
+      raw_valid <= 0;
+      if (req_down) begin
+        // link-down cuts the flit in progress
+        req_down = 0;
+        i_abort <= 1;
+        i_link_down <= 1;
+        i_rx_en <= 0;
+        rx_running = 0;
+        flit_beat = 0;
+        gap_count = 0;
+        drop_verdicts = req_drop;
+        if (req_drop) vd_sched.delete();
+      end else if (rx_running && i_rx_en) begin
+        gap_count++;
+        if (gap_count >= beat_gap) begin
+          gap_count = 0;
+          if (flit_beat == 0) begin
+            automatic kd_hdr_t hdr = '0;
+            automatic kd_ll_desc_t desc = '0;
+            automatic logic [511:0] b;
+            case ($urandom_range(
+                0, 9
+            ))
+              0, 1, 2: hdr.ftype = FT_IDLE;
+              3: hdr.ftype = FT_CONTROL;
+              4: hdr.ftype = FT_RSVD;
+              default: hdr.ftype = FT_PAYLOAD;
+            endcase
+            hdr.ll = chance(70);
+            hdr.seq = 10'($urandom);
+            flit_msg = random_msg(tap_len);
+            tap_len = (tap_len == 56) ? 1 : tap_len + 1;
+            desc.tag = flit_msg.tag;
+            desc.length = flit_msg.len;
+            b = {
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom
+            };
+            b[31:0] = hdr;
+            b[63:32] = desc;
+            b[64+:LL_W] = flit_msg.data;
+            raw_beat <= b;
+            flit_ll = hdr.ll && (hdr.ftype == FT_IDLE || hdr.ftype == FT_PAYLOAD);
+            if (flit_ll) begin
+              automatic copy_t e;
+              e.msg = flit_msg;
+              e.due = cycle + 3;  // observed at the edge that ends the first output cycle
+              spec_expect.push_back(e);
+            end
+          end else begin
+            raw_beat <= {
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom
+            };
+          end
+          raw_valid <= 1;
+          raw_idx   <= 2'(flit_beat);
+          flit_beat_active = (flit_beat != 3);
+          flit_beat = (flit_beat + 1) % 4;
+        end else if (flit_beat != 0 && chance(2)) begin
+          // retrain cut between beats
+          i_abort <= 1;
+          flit_beat = 0;
+          gap_count = 0;
+        end
+      end
+
+      // receive model: verdicts out of order, one per cycle
+      vd_valid <= 0;
+      if (!drop_verdicts) begin
+        for (int k = 0; k < vd_sched.size(); k++) begin
+          if (vd_sched[k].due <= cycle) begin
+            automatic verdict_t v = vd_sched[k];
+            vd_sched.delete(k);
+            vd_valid <= 1;
+            vd_index <= v.index;
+            vd_tag <= v.tag;
+            vd_reason <= v.reason;
+            if (v.reason == LLV_CORRECTED && chance(80)) fc_q.push_back(v);
+            break;
+          end
+        end
+        // a message that only the corrected header shows
+        if (chance(1) && fc_q.size() < 4) begin
+          automatic verdict_t h;
+          h.hidden = 1;
+          h.final_msg = random_msg($urandom_range(1, 56));
+          h.tag = h.final_msg.tag;
+          h.index = '0;
+          h.reason = LLV_CORRECTED;
+          h.due = cycle;
+          fc_q.push_back(h);
+          hidden_wait.push_back(h);
+        end
+      end
+      if (!fc_shown && fc_q.size() != 0) fc_shown = 1;
+      fc_valid <= fc_shown;
+      if (fc_shown) begin
+        fc_hidden <= fc_q[0].hidden;
+        fc_index <= fc_q[0].index;
+        fc_tag <= fc_q[0].final_msg.tag;
+        fc_len <= fc_q[0].final_msg.len;
+        fc_data <= fc_q[0].final_msg.data;
+      end
+    end
+  end
+
+  // ===================== SEQUENCE =====================
+  task automatic do_reset(int unsigned cycles);
+    i_rst_n <= 0;
+    repeat (cycles) @(posedge i_clk);
+    clear_all();
+    i_link_down <= 1;
+    i_rx_en <= 0;
+    rx_running = 0;
+    i_rst_n <= 1;
+  endtask
+
+  task automatic wait_verdicts(int unsigned limit);
+    int unsigned waited = 0;
+    while ((pending_count() != 0 || fc_q.size() != 0 || final_expect.size() != 0 ||
+            hidden_wait.size() != 0) && waited < limit) begin
+      @(posedge i_clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("%0d copies without a verdict", pending_count()));
+  endtask
+
+  task automatic run_link(int unsigned cycles);
+    @(negedge i_clk);
+    i_link_down <= 0;
+    i_rx_en <= 1;
+    rx_running = 1;
+    repeat (cycles) @(posedge i_clk);
+  endtask
+
+  task automatic stop_rx();
+    // let the current flit finish
+    while (flit_beat != 0) @(negedge i_clk);
+    rx_running = 0;
+  endtask
+
+  initial begin
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    do_reset(4);
+    repeat (20) @(posedge i_clk);
+    if (accepted != 0) fail("LL accepted while the link was down");
+
+    // Back-to-back messages and copies at x16
+    run_link(6000);
+    $display("RESULT ll x16: accepted %0d in %0d slots, taken %0d", accepted, slots, taken);
+    stop_rx();
+    wait_verdicts(2000);
+
+    // x8 beat spacing
+    beat_gap   = 2;
+    rx_running = 1;
+    repeat (4000) @(posedge i_clk);
+    stop_rx();
+    wait_verdicts(2000);
+    beat_gap = 1;
+
+    // Link-down with copies pending: the receive model loses its verdicts
+    for (int episode = 0; episode < 6; episode++) begin
+      rx_running = 1;
+      repeat ($urandom_range(50, 400)) @(posedge i_clk);
+      req_drop = (episode % 2 == 0);
+      req_down = 1;
+      while (req_down) @(posedge i_clk);
+      repeat (DRAIN + 40) @(posedge i_clk);
+      if (pending_count() != 0) fail("copies still pending after the drain at link-down");
+      drop_verdicts = 0;
+      wait_verdicts(500);
+      run_link($urandom_range(10, 100));
+    end
+    stop_rx();
+    wait_verdicts(2000);
+
+    // Reset in mid-traffic
+    rx_running = 1;
+    repeat ($urandom_range(100, 300)) @(posedge i_clk);
+    @(negedge i_clk);
+    do_reset(3);
+    repeat (10) @(posedge i_clk);
+    run_link(3000);
+    stop_rx();
+    wait_verdicts(2000);
+
+    $display(
+        "RESULT ll copies %0d finals %0d hidden %0d verdicts %0d commits %0d aborted %0d swept %0d",
+        copies, finals, hiddens, verdicts, commits, aborted, swept);
+    $display(
+        "RESULT ll accepted %0d taken %0d flushed %0d, worst first beat %0d cycles after raw beat 0",
+        accepted, taken, flushed, max_first_delay);
+    if (swept == 0 || aborted == 0 || hiddens == 0 || flushed == 0)
+      fail("a verdict path was not exercised");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

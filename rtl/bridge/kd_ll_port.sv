@@ -1,0 +1,414 @@
+// LL port: input holding register, speculative tap on raw beat 0, copies and verdicts out.
+module kd_ll_port
+  import kd_pkg::*;
+#(
+    parameter int unsigned DRAIN_CYCLES = 64  // link-down to the abort sweep of pending copies
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_link_down,
+    input  logic                            i_abort,
+    input  logic                            i_rx_en,
+    // user LL input
+    input  logic                            i_ll_valid,
+    output logic                            o_ll_ready,
+    input  logic           [      LL_W-1:0] i_ll_data,
+    input  logic           [  LL_TAG_W-1:0] i_ll_tag,
+    input  logic           [  LL_LEN_W-1:0] i_ll_len,
+    // holding register to kd_link_tx
+    output logic                            o_tx_valid,
+    output logic           [      LL_W-1:0] o_tx_data,
+    output logic           [  LL_TAG_W-1:0] o_tx_tag,
+    output logic           [  LL_LEN_W-1:0] o_tx_len,
+    input  logic                            i_tx_take,
+    input  logic                            i_tx_block,
+    // LL tap on raw beats
+    input  logic                            i_raw_valid,
+    input  kd_beat_t                        i_raw_beat,
+    input  logic           [BEAT_IDX_W-1:0] i_raw_idx,
+    output kd_ll_meta_t                     o_ll_meta,
+    // verdict events and final copies from kd_link_rx
+    input  logic                            i_vd_valid,
+    input  logic           [  LL_IDX_W-1:0] i_vd_index,
+    input  logic           [  LL_TAG_W-1:0] i_vd_tag,
+    input  kd_llv_reason_e                  i_vd_reason,
+    input  logic                            i_fc_valid,
+    output logic                            o_fc_ready,
+    input  logic                            i_fc_hidden,
+    input  logic           [  LL_IDX_W-1:0] i_fc_index,
+    input  logic           [  LL_TAG_W-1:0] i_fc_tag,
+    input  logic           [  LL_LEN_W-1:0] i_fc_len,
+    input  logic           [      LL_W-1:0] i_fc_data,
+    // user LL output and verdicts
+    output logic                            o_llo_valid,
+    output logic           [  LL_OUT_W-1:0] o_llo_data,
+    output logic                            o_llo_last,
+    output logic                            o_llo_final,
+    output logic           [  LL_TAG_W-1:0] o_llo_tag,
+    output logic           [  LL_LEN_W-1:0] o_llo_len,
+    output logic           [  LL_IDX_W-1:0] o_llo_index,
+    output logic                            o_llv_valid,
+    output logic           [  LL_IDX_W-1:0] o_llv_index,
+    output logic           [  LL_TAG_W-1:0] o_llv_tag,
+    output logic                            o_llv_commit,
+    output logic           [           1:0] o_llv_reason,
+    output logic                            o_evt_flush
+);
+
+  localparam int unsigned INDEXES = 1 << LL_IDX_W;
+  localparam int unsigned HIGH_W = LL_W - LL_OUT_W;  // bytes 32 to 55
+  localparam int unsigned MSG_LSB = 64;  // message byte 0 is flit byte 8
+  localparam int unsigned DESC_LSB = 32;  // descriptor is word 1
+  localparam int unsigned VQ_W = LL_IDX_W + LL_TAG_W + 2;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
+
+  // RESET GUARD AND LINK STATE
+  logic ready_en_r;
+  logic port_en;
+  logic down_r;
+  logic llo_valid_r;
+  logic llv_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_en_r <= 1'b0;
+      down_r     <= 1'b1;
+    end else begin
+      ready_en_r <= 1'b1;
+      down_r     <= i_link_down;
+    end
+  end
+
+  assign port_en = ready_en_r && i_rst_n;
+  assign o_llo_valid = llo_valid_r && i_rst_n;
+  assign o_llv_valid = llv_valid_r && i_rst_n;
+
+  // ===================== HOLDING REGISTER =====================
+  logic hold_valid_r;
+  logic ll_accept;
+  logic flush;
+
+  assign o_ll_ready = port_en && !hold_valid_r && !i_tx_block && !down_r && !i_link_down;
+  assign ll_accept = i_ll_valid && o_ll_ready;
+  assign o_tx_valid = hold_valid_r && i_rst_n;
+  // A message taken in the cycle the link goes down has left and is not flushed.
+  assign flush = down_r && hold_valid_r && !i_tx_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+      o_evt_flush  <= 1'b0;
+    end else begin
+      o_evt_flush <= flush;
+      if (ll_accept) hold_valid_r <= 1'b1;
+      else if (i_tx_take || flush) hold_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ll_accept) begin
+      o_tx_data <= i_ll_data;
+      o_tx_tag  <= i_ll_tag;
+      o_tx_len  <= i_ll_len;
+    end
+  end
+
+  // ===================== TAP =====================
+  // The tap reads only the type, the LL bit, the tag and the length.
+  // verilator lint_off UNUSEDSIGNAL
+  kd_hdr_t raw_hdr;
+  kd_ll_desc_t raw_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic beat0;
+  logic tap;
+  logic last_beat;
+  logic cut;
+  logic [LL_IDX_W-1:0] index_r;  // index of the next emitted copy
+  logic flit_open_r;  // an emitted copy waits for its flit's last beat
+  kd_ll_meta_t meta_r;
+  logic hidden_assign;
+  logic hidden_assigned_r;
+  logic [LL_IDX_W-1:0] hidden_index_r;
+
+  assign raw_hdr = i_raw_beat[31:0];
+  assign raw_desc = i_raw_beat[DESC_LSB+:32];
+  assign beat0 = i_rx_en && i_raw_valid && (i_raw_idx == '0) && !i_abort;
+  assign tap = beat0 && raw_hdr.ll && ((raw_hdr.ftype == FT_IDLE) || (raw_hdr.ftype == FT_PAYLOAD));
+  assign last_beat = i_raw_valid && (i_raw_idx == LAST_BEAT);
+  // An abort in the cycle of the last beat leaves the flit whole.
+  assign cut = i_abort && flit_open_r && !last_beat;
+  assign o_ll_meta = meta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_r     <= '0;
+      flit_open_r <= 1'b0;
+      meta_r      <= '0;
+    end else begin
+      if (tap || hidden_assign) index_r <= index_r + 1'b1;
+      if (tap) flit_open_r <= 1'b1;
+      else if (last_beat || i_abort) flit_open_r <= 1'b0;
+      if (beat0) begin
+        meta_r.emitted <= tap;
+        meta_r.tag     <= raw_desc.tag;
+        meta_r.index   <= index_r;
+      end
+    end
+  end
+
+  // ===================== OUTPUT BEATS =====================
+  typedef enum logic [1:0] {
+    SPEC_IDLE   = 2'd0,
+    SPEC_FIRST  = 2'd1,  // first beat delayed by a final copy's second beat
+    SPEC_SECOND = 2'd2
+  } spec_state_e;
+
+  spec_state_e spec_state_r;
+  logic [LL_OUT_W-1:0] spec_low_r;
+  logic [HIGH_W-1:0] spec_high_r;
+  logic [LL_TAG_W-1:0] spec_tag_r;
+  logic [LL_LEN_W-1:0] spec_len_r;
+  logic [LL_IDX_W-1:0] spec_index_r;
+  logic final_second_r;
+  logic [HIGH_W-1:0] final_high_r;
+  logic final_start;
+  logic hidden_ready;
+
+  // A final copy starts only when neither a speculative copy nor its own second
+  // beat can be pushed back by more than one cycle.
+  assign final_start = port_en && i_fc_valid && !final_second_r && (spec_state_r == SPEC_IDLE)
+                       && !tap && (!i_fc_hidden || hidden_ready);
+  assign o_fc_ready = final_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spec_state_r   <= SPEC_IDLE;
+      final_second_r <= 1'b0;
+      llo_valid_r    <= 1'b0;
+      o_llo_last     <= 1'b0;
+      o_llo_final    <= 1'b0;
+    end else begin
+      llo_valid_r <= 1'b1;
+      if (final_second_r) begin
+        final_second_r <= 1'b0;
+        o_llo_last     <= 1'b1;
+        o_llo_final    <= 1'b1;
+        if (tap) spec_state_r <= SPEC_FIRST;
+      end else if (tap) begin
+        spec_state_r <= SPEC_SECOND;
+        o_llo_last   <= 1'b0;
+        o_llo_final  <= 1'b0;
+      end else if (spec_state_r == SPEC_FIRST) begin
+        spec_state_r <= SPEC_SECOND;
+        o_llo_last   <= 1'b0;
+        o_llo_final  <= 1'b0;
+      end else if (spec_state_r == SPEC_SECOND) begin
+        spec_state_r <= SPEC_IDLE;
+        o_llo_last   <= 1'b1;
+        o_llo_final  <= 1'b0;
+      end else if (final_start) begin
+        final_second_r <= 1'b1;
+        o_llo_last     <= 1'b0;
+        o_llo_final    <= 1'b1;
+      end else begin
+        llo_valid_r <= 1'b0;
+        o_llo_last  <= 1'b0;
+        o_llo_final <= 1'b0;
+      end
+    end
+  end
+
+  // Output data and copy fields
+  always_ff @(posedge i_clk) begin
+    if (tap) begin
+      spec_low_r   <= i_raw_beat[MSG_LSB+:LL_OUT_W];
+      spec_high_r  <= i_raw_beat[MSG_LSB+LL_OUT_W+:HIGH_W];
+      spec_tag_r   <= raw_desc.tag;
+      spec_len_r   <= raw_desc.length;
+      spec_index_r <= index_r;
+    end
+    if (final_start) final_high_r <= i_fc_data[LL_W-1:LL_OUT_W];
+
+    if (final_second_r) begin
+      o_llo_data <= {{(LL_OUT_W - HIGH_W) {1'b0}}, final_high_r};
+    end else if (tap) begin
+      o_llo_data  <= i_raw_beat[MSG_LSB+:LL_OUT_W];
+      o_llo_tag   <= raw_desc.tag;
+      o_llo_len   <= raw_desc.length;
+      o_llo_index <= index_r;
+    end else if (spec_state_r == SPEC_FIRST) begin
+      o_llo_data  <= spec_low_r;
+      o_llo_tag   <= spec_tag_r;
+      o_llo_len   <= spec_len_r;
+      o_llo_index <= spec_index_r;
+    end else if (spec_state_r == SPEC_SECOND) begin
+      o_llo_data  <= {{(LL_OUT_W - HIGH_W) {1'b0}}, spec_high_r};
+      o_llo_tag   <= spec_tag_r;
+      o_llo_len   <= spec_len_r;
+      o_llo_index <= spec_index_r;
+    end else if (final_start) begin
+      o_llo_data  <= i_fc_data[LL_OUT_W-1:0];
+      o_llo_tag   <= i_fc_tag;
+      o_llo_len   <= i_fc_len;
+      o_llo_index <= i_fc_hidden ? hidden_index_r : i_fc_index;
+    end
+  end
+
+  // ===================== VERDICTS =====================
+  logic [INDEXES-1:0] pending_r;  // emitted copies without a verdict
+  logic [INDEXES-1:0][LL_TAG_W-1:0] pending_tag_r;
+  logic vq_push;
+  logic [VQ_W-1:0] vq_push_data;
+  logic vq_full;
+  logic vq_empty;
+  logic vq_pop;
+  logic [LL_IDX_W-1:0] vq_index;
+  logic [LL_TAG_W-1:0] vq_tag;
+  kd_llv_reason_e vq_reason;
+  logic vd_take;
+  logic [DRAIN_W-1:0] drain_r;
+  logic sweep;
+  logic sweep_pick_valid;
+  logic [LL_IDX_W-1:0] sweep_pick;
+  logic sweep_take;
+  logic verdict_load;
+  logic [LL_IDX_W-1:0] verdict_index;
+
+  // Verdicts from the link for copies already swept at link-down are dropped.
+  assign vd_take = i_vd_valid && pending_r[i_vd_index];
+
+  // Hidden message: new index and a poison verdict, then the final copy
+  assign hidden_assign = port_en && i_fc_valid && i_fc_hidden && !hidden_assigned_r && !tap
+                         && !vq_full && !cut;
+  assign hidden_ready = hidden_assigned_r && vq_empty;
+
+  always_comb begin
+    vq_push = 1'b0;
+    vq_push_data = '0;
+    if (cut) begin
+      vq_push = 1'b1;
+      vq_push_data = {meta_r.index, meta_r.tag, LLV_ABORTED};
+    end else if (hidden_assign) begin
+      vq_push = 1'b1;
+      vq_push_data = {index_r, i_fc_tag, LLV_CORRECTED};
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  // Occupancy is not needed; full and empty suffice.
+  kd_fifo #(
+      .WIDTH(VQ_W),
+      .DEPTH(4)
+  ) u_verdict_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_push (vq_push),
+      .i_data (vq_push_data),
+      .o_full (vq_full),
+      .i_pop  (vq_pop),
+      .o_data ({vq_index, vq_tag, vq_reason}),
+      .o_empty(vq_empty),
+      .o_count()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign vq_pop = !vd_take && !vq_empty;
+
+  // Abort sweep once the link layer has drained after link-down
+  assign sweep  = down_r && (drain_r == DRAIN_W'(DRAIN_CYCLES));
+
+  always_comb begin
+    sweep_pick = '0;
+    sweep_pick_valid = |pending_r;
+    for (int i = INDEXES - 1; i >= 0; i--) begin
+      if (pending_r[i]) sweep_pick = LL_IDX_W'(i);
+    end
+  end
+
+  assign sweep_take   = sweep && sweep_pick_valid && !vd_take && vq_empty;
+  assign verdict_load = vd_take || vq_pop || sweep_take;
+  always_comb begin
+    if (vd_take) verdict_index = i_vd_index;
+    else if (vq_pop) verdict_index = vq_index;
+    else verdict_index = sweep_pick;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r           <= '0;
+      pending_r         <= '0;
+      hidden_assigned_r <= 1'b0;
+      llv_valid_r       <= 1'b0;
+    end else begin
+      if (!down_r) drain_r <= '0;
+      else if (!sweep) drain_r <= drain_r + 1'b1;
+
+      if (hidden_assign) hidden_assigned_r <= 1'b1;
+      else if (final_start && i_fc_hidden) hidden_assigned_r <= 1'b0;
+
+      llv_valid_r <= verdict_load;
+      if (verdict_load) pending_r[verdict_index] <= 1'b0;
+      if (tap) pending_r[index_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tap) pending_tag_r[index_r] <= raw_desc.tag;
+    if (hidden_assign) hidden_index_r <= index_r;
+    if (vd_take) begin
+      o_llv_index  <= i_vd_index;
+      o_llv_tag    <= i_vd_tag;
+      o_llv_commit <= (i_vd_reason == LLV_COMMIT);
+      o_llv_reason <= i_vd_reason;
+    end else if (vq_pop) begin
+      o_llv_index  <= vq_index;
+      o_llv_tag    <= vq_tag;
+      o_llv_commit <= 1'b0;
+      o_llv_reason <= vq_reason;
+    end else if (sweep_take) begin
+      o_llv_index  <= sweep_pick;
+      o_llv_tag    <= pending_tag_r[sweep_pick];
+      o_llv_commit <= 1'b0;
+      o_llv_reason <= LLV_ABORTED;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_hold_not_overwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ll_accept |-> !hold_valid_r);
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !port_en |-> !o_ll_ready && !o_fc_ready);
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !port_en |-> !o_llo_valid && !o_llv_valid && !o_tx_valid);
+  a_take_only_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_take |-> hold_valid_r);
+  a_tap_after_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tap |-> (spec_state_r == SPEC_IDLE) && !flit_open_r);
+  a_index_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap |-> !pending_r[index_r]);
+  a_hidden_index_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hidden_assign |-> !pending_r[index_r]);
+  a_verdict_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_vd_valid |-> pending_r[i_vd_index] || down_r);
+  a_verdict_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   vd_take |-> (i_vd_tag == pending_tag_r[i_vd_index]));
+  a_cut_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut |-> !vq_full);
+  a_copy_two_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_llo_valid && !o_llo_last |=> o_llo_valid && o_llo_last);
+  a_first_beat_in_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tap |-> ##[1:2] (o_llo_valid && !o_llo_last && !o_llo_final));
+  a_fc_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_fc_valid && !o_fc_ready |=> i_fc_valid);
+`endif
+
+endmodule
