@@ -1,0 +1,5 @@
+-f rtl/pkg/pkg.f
+-f rtl/fec/fec.f
+dv/unit/fec/tb_kd_tx_fec.sv
+dv/unit/fec/tb_kd_crc_rx.sv
+dv/unit/fec/tb_kd_crc_fix.sv
