@@ -63,14 +63,14 @@ covering test passes today is in ``known_issues.rst``.
      - high
      - Ack validity (a - last_acked) mod 1024 <= (newest_sent - last_acked) mod 1024, and a NAK naming
        last_acked is valid. The message model covers a full window across the wrap.
-     - ``make model``, ``dr7_nak_wrap``, ``link_tx_retry``
+     - ``make model`` (retry_link, retry_link_valid_w), ``dr7_nak_wrap``, ``link_tx_retry``
    * - DR8
      - 16 parity with three or more errors per codeword: the receiver would switch before the first control
        flit's verdict, on unchecked counts, and control flits did not name the target mode.
      - high
      - Control flits name the target mode and the slots left. The receiver acts only on a control flit whose
        CRC passed. A retrain resumes in the mode last agreed.
-     - ``mode_walk``, ``make model``
+     - ``mode_walk``, ``make model`` (mode_switch with all four control flits lost)
    * - DR9
      - A step from 16 to 8 parity with flits unacked: a flit replayed after the switch has stale CRC and
        parity words inside the new bulk area, parsed as segments.
@@ -120,3 +120,36 @@ covering test passes today is in ``known_issues.rst``.
      - The countdown is sized for the fourth control flit's worst-case verdict including the wait for flit
        order: slots left 24, 23, 22, 21.
      - ``mode_walk``, ``make model``
+   * - M1
+     - A timeout starts a replay, and the ack for the replayed flit arrives before it leaves. The replay reads
+       a freed entry from a pointer outside the unacked range.
+     - high
+     - An ack that reaches or passes the replay pointer moves it to the flit after the ack, or ends the
+       replay.
+     - ``make model`` (retry_link), ``link_tx_retry``
+   * - M2
+     - A retrain between the switch agreement and the transmitter's last old-mode slot comes up in the new,
+       smaller mode and replays a flit packed for the larger one.
+     - high
+     - Such a retrain comes up in the larger mode and reruns the switch; the retrain exchange carries each
+       transmitter's switch progress.
+     - ``make model`` (mode_switch), ``mode_switch_replay``
+   * - M3
+     - The receiver counts only CRC-good flits towards the switch, so control flits disagree on the switch
+       slot.
+     - high
+     - Every flit slot counts, good or not.
+     - ``make model`` (mode_switch), ``mode_walk``
+   * - M4
+     - All four control flits lost and no retrain from the replay limit: the link never recovers. The same
+       after a lost NAK, where only timeouts fire.
+     - high
+     - The replay limit counts timeout replays as well as NAK replays and leads to a retrain.
+     - ``make model`` (mode_switch), ``lost_ack_timeout``
+   * - M5
+     - LL ready high in the slot reserved for a stored flit, or no reserved slot at all: an accepted LL
+       message waits two slots, or continuous LL traffic stops the replay.
+     - high
+     - LL ready is low while the next slot is reserved, and at most one inserted LL flit precedes each stored
+       flit with bulk in words 1 to 15.
+     - ``make model`` (replay_ll), ``link_tx_retry``

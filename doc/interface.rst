@@ -413,6 +413,17 @@ unacked at any time.
 - When no ack advances for ``REPLAY_TIMEOUT`` cycles while flits are unacked, the transmitter replays from
   the oldest unacked flit. After ``REPLAY_LIMIT`` replays without progress it requests a retrain. A retrain
   keeps the sequence numbers and stored flits and replays from the oldest unacked flit afterwards.
+- At link-up ``last_acked`` and ``newest_sent`` are 1023 and the receiver expects sequence 0, so its first
+  headers ack 1023, which is valid.
+- Any flit whose CRC fails opens an error episode, whatever its type. With nothing outstanding the NAK names
+  ``newest_sent`` and no replay starts, and a NAK naming ``newest_sent`` ends a running replay.
+- An ack that reaches or passes the replay pointer moves the pointer to the flit after the ack, and the
+  replay ends when the ack covers ``newest_sent``. A timeout, also during a replay, restarts the replay from
+  the oldest unacked flit.
+- At the receiver a flit with (expected - seq) mod 1024 in 1 to 64 is a duplicate. Any other unexpected flit
+  lies 1 to 63 ahead and arrives only while an error episode is open. A valid ack is never discarded unless
+  a CRC error escaped detection, so ``CNT_BAD_ACK`` counts escapes only.
+- The replay limit counts timeout replays as well as NAK replays.
 - A stored flit keeps its whole bulk area. Where it carried an LL message in words 1 to 15, the replay gives
   those words a fresh LL message or a null segment. Where it carried bulk there, the bulk is resent as
   stored, and a waiting LL message rides an idle flit inserted just before it. The slot after such an
@@ -507,8 +518,10 @@ the ports is as follows.
   over the sideband; when both request at once, the leader's request wins and the other is dropped. Each
   transmitter then packs flits to the smaller of the old and new slot space, waits until every stored flit
   packed for more space has been acked, and sends four control flits naming the target mode and the slots
-  left (24, 23, 22 and 21 from the first). Payload continues between them. The receiver switches at the
-  named flit boundary on any control flit whose CRC passes. No bulk is lost, and payload stops for at most
+  left (24, 23, 22 and 21 from the first). Payload continues between them. The receiver counts every flit
+  slot, whether its CRC passes or not, and switches at the named flit boundary on any control flit whose CRC
+  passes. A control flit with n slots left is followed by n - 1 more flits in the old mode, and later
+  control flits name the same boundary. No bulk is lost, and payload stops for at most
   256 cycles. ``STATUS.SWITCH_BUSY`` is set until both directions have switched; a write to ``MODE_REQ``
   while it is set is kept and starts the next switch when the current one ends.
 - Lane repair: when the corrected symbols of one lane exceed ``REPAIR_THRESH``, the receiver asks the peer
@@ -516,8 +529,9 @@ the ports is as follows.
   request during a mode switch waits until the switch ends.
 - Retrain (replay limit, lost flit alignment, or ``CTRL.RETRAIN``): lanes train again, link-layer state
   survives, and flits cut by the retrain give their LL copies an aborted verdict. A retrain brings the link up
-  in the mode last agreed, except that while a switch is unfinished in either direction it comes up in
-  whichever of the old and new modes has the larger slot space and runs the switch again.
+  in the mode last agreed, except that while a switch is unfinished in either direction (from the agreement
+  to that transmitter's last old-mode slot) it comes up in whichever of the old and new modes has the larger
+  slot space and runs the switch again.
 - Link-down (``CTRL.LINK_EN`` cleared, a peer restart, a failed retrain, or a sideband time-out): the adapter
   completes everything it accepted as described for each port, flushes the LL holding register (counted in
   ``CNT_LL_FLUSH``) and gives pending LL copies an aborted verdict. The next link-up starts from fresh

@@ -1,14 +1,11 @@
--- Ack, NAK, go-back-N replay and timeout between two adapters A and B.
-
 const
   WINDOW: 2;               -- replay buffer entries (64 in the design)
   ACK_MOD: 4;              -- 2 * WINDOW values in the header ack field (128)
   SEQ_MOD: 8;              -- sequence space (1024)
-  CHAN_CAP: 3;             -- flits in flight per direction
-  MSGS_A: 10;              -- payload flits A sends, enough to wrap with a full window
-  MSGS_B: 3;               -- payload flits B sends
-  MSGS_MAX: 10;
-  SKIP_ACKED: true;        -- an ack that passes the replay pointer moves it on
+  CHAN_CAP: 2;             -- flits in flight per direction
+  MSGS_A: 9;               -- payload flits A sends, enough to wrap with a full window
+  MSGS_B: 1;               -- payload flits B sends
+  MSGS_MAX: 9;
 
 type
   end_t: 0..1;
@@ -108,6 +105,14 @@ begin
   rx[e].nak_due := false;
 end;
 
+function same_idle_at_tail(e: end_t): boolean;
+begin
+  if chan[e].count = 0 then return false; end;
+  return chan[e].slot[chan[e].count - 1].kind = IDLE &
+         chan[e].slot[chan[e].count - 1].ack = header_ack(e) &
+         chan[e].slot[chan[e].count - 1].nak = rx[e].nak_due;
+end;
+
 -- TRANSMIT SIDE: ACK AND NAK FROM A GOOD HEADER
 
 procedure take_header(e: end_t; ack: ack_t; nak: boolean);
@@ -120,8 +125,11 @@ begin
   offset := (ack + ACK_MOD - (tx[e].last_acked % ACK_MOD)) % ACK_MOD;
   acked := (tx[e].last_acked + offset) % SEQ_MOD;
 
-  -- validity: the design discards and counts anything else; here it must never occur
-  assert offset <= outstanding(e) "ack outside the valid range";
+  -- The design discards and counts an ack outside the valid range. Here one
+  -- must never arrive.
+  if offset > outstanding(e) then
+    error "ack outside the valid range";
+  end;
 
   if tx[e].replaying then
     ptr_pos := dist(tx[e].replay_ptr, tx[e].last_acked);
@@ -144,7 +152,8 @@ begin
       tx[e].replaying := true;
       tx[e].replay_ptr := seq_inc(acked);
     end;
-  elsif tx[e].replaying & SKIP_ACKED & offset >= ptr_pos then
+  elsif tx[e].replaying & offset >= ptr_pos then
+    -- an ack that passes the replay pointer moves it to the flit after the ack
     if acked = tx[e].newest then
       tx[e].replaying := false;
       undefine tx[e].replay_ptr;
@@ -222,9 +231,11 @@ ruleset e: end_t do
     end;
   end;
 
-  -- An idle flit stands also for an inserted LL flit during a replay.
+  -- An idle flit stands also for an inserted LL flit during a replay. A second
+  -- idle with the header of the idle at the channel tail is left out, because
+  -- the receiver treats the pair like one of them.
   rule "send idle"
-    chan[e].count < CHAN_CAP
+    chan[e].count < CHAN_CAP & !same_idle_at_tail(e)
   ==>
   var f: flit_t;
   begin
@@ -309,6 +320,10 @@ liveness "every payload delivered and acked" all_done();
 
 cover "full window across sequence wrap"
   outstanding(0) = WINDOW & tx[0].newest < tx[0].last_acked;
+
+cover "ack for a full window across the wrap"
+  outstanding(0) = WINDOW & tx[0].newest < tx[0].last_acked &
+  chan[1].count > 0 & chan[1].slot[0].ack = tx[0].newest % ACK_MOD;
 
 cover "NAK of the oldest flit at wrap with a full window"
   outstanding(0) = WINDOW & tx[0].newest < tx[0].last_acked &

@@ -1,0 +1,424 @@
+Protocol models
+===============
+
+The link-layer rules for acks, NAKs, go-back-N replay, the replay timer and the
+mode-switch countdown are model-checked with rumur, a Murphi model checker.
+Three small models sit in ``model/``. Each runs at the smallest size at which
+the interesting requests collide, and each is checked for safety (assertions and
+invariants), for progress (a rumur ``liveness`` property) and for coverage
+(rumur ``cover`` properties, where a cover that is never hit counts as an error).
+
+``make model`` runs ``model/run.sh``. The script translates each model with
+rumur, compiles the verifier with ``cc -O2 -mcx16`` and runs it in
+``build/model/``. It then checks a set of edited copies of the models, each
+with one rule broken, and expects every copy to fail with its own message. The
+script fails when rumur or the compiler is missing, when a verifier reports an
+error or a deadlock, when a broken copy is not caught, and when a run exceeds
+300 seconds (``MODEL_TIME_LIMIT``). Verifiers use two threads
+(``MODEL_THREADS``). ``model/run.sh NAME ...`` runs single checks by name.
+A full run takes 10 to 12 minutes, most of it in the liveness search of the
+broken copies, so the target stays outside CI.
+
+Sizes
+-----
+
+The models keep the structure of the design and shrink its numbers. The window
+is ``W`` flits, the ack field resolves ``2W`` values and the sequence space is
+larger than the ack field, as in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - design
+     - model
+   * - replay window ``W``
+     - 64 flits
+     - 2 flits
+   * - ack field
+     - 7 bits (128 values)
+     - 2 bits (4 values)
+   * - sequence space
+     - 1024
+     - 8
+   * - flits in flight per direction
+     - about a round trip
+     - 2 (retry model), 3 (mode-switch model)
+   * - payload flits sent
+     - unbounded
+     - 9 from A and 1 from B (retry), 4 (mode switch)
+   * - control flits per switch
+     - 4
+     - 4
+   * - slots from the first control flit to the switch
+     - 24
+     - 6
+   * - replays without progress before a retrain
+     - register
+     - 2
+
+Nine payload flits from A take the sequence once around with a full window of
+two, so the model reaches every window position across the wrap.
+
+Retry link model
+----------------
+
+``model/retry_link.m`` has two ends, A and B. Each end has a transmitter and a
+receiver, and each direction is an in-order channel.
+
+- The transmitter keeps ``last_acked``, ``newest_sent``, the replay buffer
+  indexed by sequence modulo ``W``, a replay flag and a replay pointer. It sends
+  a new payload flit when no replay runs and fewer than ``W`` flits are unacked,
+  a replayed flit while a replay runs, or an idle flit at any time. An idle flit
+  also stands for an LL flit inserted during a replay.
+- Every header, idle or payload, carries the receiver's cumulative ack (low bits
+  of ``expected - 1``) and the NAK bit when a NAK is due.
+- A flit can arrive good or corrupted. A corrupted flit is dropped whole, header
+  included, and opens an error episode when none is open. The NAK goes out in
+  the next header sent in the other direction, once per episode. The episode
+  closes when the expected flit arrives.
+- A good header is expanded with the rule of ``kd_pkg::ack_expand`` and checked
+  against ``(a - last_acked) mod S <= (newest_sent - last_acked) mod S``. A
+  NAK replays from the flit after its ack, also during a replay. The replay
+  timer is an event that can fire whenever unacked flits exist and restarts the
+  replay from the oldest unacked flit. Its condition that no ack advanced adds
+  nothing in a model without time, because the timer restarted by the last ack
+  can still expire.
+
+The model checks the following.
+
+- Every payload flit is delivered once and in order (each flit carries the
+  index of its payload, and the receiver asserts that it is the next one).
+- The ack check never fails. A NAK naming ``last_acked`` and a full-window ack
+  across the wrap are both accepted.
+- The window is never exceeded and every unacked entry holds its flit. Freed
+  entries are undefined in the model, so reading one is an error.
+- The receiver's expected sequence never runs ahead of ``newest_sent + 1`` or
+  behind ``last_acked + 1``.
+- A payload flit that is neither expected nor a duplicate arrives only while an
+  error episode is open, and lies less than ``W`` flits ahead.
+- Liveness: from every reachable state, a state in which both ends have sent,
+  delivered and acked everything can still be reached. Deadlock detection is
+  on as well. The invariant that unacked flits let a timeout or replay fire
+  holds by the timer's enabling condition, so the liveness property is the
+  check that counts.
+- Covers: a full window across the sequence wrap, the ack for a full window
+  across the wrap, a NAK of the oldest flit at the wrap with a full window, and
+  a NAK arriving during a replay.
+
+Two idle flits in a row with the same header are sent as one. A receiver gets
+the same result from the pair as from one of them, good or corrupted, and the
+rule keeps the state count in bounds.
+
+Mode-switch model
+-----------------
+
+``model/mode_switch.m`` covers the direction from A to B with two modes, one
+with the larger and one with the smaller slot space. B only returns headers. A
+runs the same replay logic as in the retry model, and each stored flit records
+the slot space it was packed for.
+
+- The sideband agreement can happen at any point of the traffic. From then on A
+  packs new flits for the smaller of the two spaces.
+- A starts the countdown only when no unacked flit is packed for more space than
+  the new mode. It sends four control flits, each naming the slots left until
+  the first new-mode flit, with payload, replayed or idle flits between them as
+  long as the remaining control flits still fit.
+- B counts every arriving flit as one slot, good or corrupted. On its first good
+  control flit it starts its own count, and later good control flits must agree
+  with it. A flit that arrives in a mode other than B's fails its CRC.
+- A retrain drops every flit in flight and keeps the sequence numbers, the
+  replay buffer and B's receive state. It replays from the oldest unacked flit.
+  It happens after two replays without ack progress, and once more at any time
+  for another cause (lost alignment). A retrain between the agreement and A's
+  last old-mode slot brings the link up in the larger of the two modes, and the
+  switch runs again when that is the old mode. A retrain after that comes up in
+  the new mode.
+
+The model checks that a flit packed for the larger space is never sent in the
+smaller mode, that after a good control flit both ends change mode at the same
+flit, that control flits agree on the switch slot, and that every run can still
+deliver all payload and finish the switch (liveness). Covers: the switch ends
+with a replay still running, a retrain during the drain with a large flit
+stored, and all four control flits lost.
+
+Replay with LL traffic model
+----------------------------
+
+``model/replay_ll.m`` works on whole flit slots during a replay. Each stored flit
+either had LL in words 1 to 15 (those words can take a fresh LL message) or bulk
+there (they are resent as stored). LL messages may arrive whenever the input is
+ready, and a NAK may restart the replay once from a flit of either kind.
+
+- When the next stored flit has bulk in words 1 to 15 and an LL message is held,
+  one unsequenced LL flit is inserted, and the next slot is reserved for the
+  stored flit.
+- LL ready is low while a message is held and while the next slot is reserved.
+
+The model checks that a held LL message always gets the next slot, that no
+stored flit waits behind more than one inserted flit, and that the replay
+finishes (liveness). Under an LL message in every slot a replay of flits with
+bulk in words 1 to 15 runs at one stored flit per two slots.
+
+Retry pipeline
+--------------
+
+The retry controller's pipeline is not modeled. The architecture does not yet
+fix which stage reads ``last_acked``, the replay pointer and the buffer and
+which stage writes them back, so no cycle model can be written from it. Once
+the pipeline is fixed, a cycle model should cover an ack and a replay read in
+the same cycle (the pointer rule below), a NAK that arrives after the next
+replay entry has been read, a timeout and a NAK in the same cycle, and an ack
+that frees the entry being read.
+
+Results
+-------
+
+Rumur 2025.02.02 and gcc 12.4, two threads. State counts of the broken copies
+vary between runs because the search is parallel, and run times depend on the
+load of the machine. A full run took 10 to 12 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+     - states
+     - time
+   * - ``retry_link``
+     - no error, liveness and covers hold
+     - 3,076,118
+     - 104 to 107 s
+   * - ``mode_switch``
+     - no error, liveness and covers hold
+     - 7,259,186
+     - 79 to 104 s
+   * - ``replay_ll``
+     - no error, liveness and cover hold
+     - 43
+     - 0 s
+
+Each broken copy is the model edited by one ``sed`` expression in
+``model/run.sh``. All are caught.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - edit
+     - caught by
+     - states
+   * - ``retry_link_stale_pointer``
+     - an ack leaves the replay pointer alone
+     - replay pointer outside the unacked range
+     - 387 to 2,723
+   * - ``retry_link_ack_field_w``
+     - ack field resolves ``W`` values
+     - liveness
+     - 2,873,604
+   * - ``retry_link_valid_w``
+     - acks ``W`` or more ahead are discarded
+     - liveness
+     - 3,083,988
+   * - ``retry_link_no_timeout``
+     - no replay timer
+     - liveness
+     - 735,715
+   * - ``mode_switch_retrain_new_mode``
+     - retrain comes up in the new mode
+     - flit packed for the larger space sent in the smaller mode
+     - 214
+   * - ``mode_switch_no_drain``
+     - countdown starts with large flits unacked
+     - flit packed for the larger space sent in the smaller mode
+     - about 1,150,000
+   * - ``mode_switch_count_good_only``
+     - receiver counts only good flits
+     - control flits disagree on the switch slot
+     - about 5,000
+   * - ``mode_switch_no_replay_limit``
+     - no retrain after replays without progress
+     - liveness
+     - 6,717,105
+   * - ``replay_ll_ready_ignores_slot``
+     - LL ready ignores the reserved slot
+     - held LL message has a slot
+     - 19
+   * - ``replay_ll_no_reservation``
+     - no slot reserved after an inserted flit
+     - replay stopped by LL traffic
+     - 27
+
+Rules the models fix
+--------------------
+
+The models pass with the following rules, which the retry controller, the
+receive unpacker and the link trainer must follow.
+
+- At link-up ``last_acked`` and ``newest_sent`` are 1023, and the receiver
+  expects sequence 0, so its first headers ack 1023. That ack is valid.
+- A header takes the cumulative ack and any due NAK when it is built. The NAK
+  bit goes out in exactly one header. Replayed, inserted and control flits carry
+  fresh headers.
+- Any flit that fails its CRC opens an error episode, because its type is
+  unknown. With nothing outstanding the NAK names ``newest_sent`` and no replay
+  starts. A NAK naming ``newest_sent`` also ends a running replay.
+- An ack that reaches or passes the replay pointer moves the pointer to the
+  flit after the ack. The replay ends when the ack covers ``newest_sent``.
+- A NAK during a replay restarts it from the flit after its ack. A timeout,
+  also during a replay, restarts it from the oldest unacked flit.
+- At the receiver a flit with ``(expected - seq) mod 1024`` in 1 to 64 is a
+  duplicate. Any other unexpected flit arrives only while an error episode is
+  open, with ``(seq - expected) mod 1024`` in 1 to 63. Both hold as assertions
+  in the model and can be asserted in the RTL. In the same way the ack check
+  never fails without a CRC escape, so the discard counter counts escapes only.
+- Every flit slot counts down at the receiver, whether the flit passes its CRC
+  or not. A control flit with slots left ``n`` means ``n - 1`` more flits in the
+  old mode, and later control flits must give the same switch slot.
+- The switch is in progress for a transmitter from the agreement to its last
+  old-mode slot. A retrain in that time brings the link up in the mode with the
+  larger slot space and runs the switch again if that is the old mode. A retrain
+  after it comes up in the new mode. Because the two directions count down on
+  their own, the retrain parameter exchange must carry each transmitter's
+  progress, and the larger mode is used while either is still in progress. The
+  model has one direction, so this last point is derived, not checked.
+- The replay limit counts timeouts as well as NAK replays. After a lost NAK or
+  the loss of all four control flits only timeouts fire.
+- During a replay, a stored flit with bulk in words 1 to 15 follows at most one
+  inserted LL flit, and LL ready is low while its slot is reserved.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - failing case
+     - decision
+   * - A times out and starts a replay at flit 0. B's ack for flit 0 arrives
+       before the replayed flit leaves. The replay then reads a freed entry, and
+       its pointer lies outside the unacked range (counterexample of 7 steps).
+     - An ack that passes the replay pointer moves it to the flit after the ack
+       or ends the replay.
+   * - With the ack field resolving only ``W`` values, the ack for a full window
+       aliases to ``last_acked``. A never frees the window and replays forever
+       while B drops the duplicates.
+     - The ack field resolves ``2W`` values (7 bits for 64), as decided.
+   * - With acks valid only up to ``W - 1`` ahead, the cumulative ack after a
+       full window is discarded every time. The link livelocks on timeouts.
+     - The validity rule spans ``W + 1`` values, as decided.
+   * - A corrupted payload flit opens an episode, and the flit carrying the NAK
+       is corrupted on the way back. No second NAK follows.
+     - The replay timer is required for progress. The once-per-episode rule
+       stays.
+   * - After the agreement to a smaller slot space, with a flit packed for the
+       larger space unacked, a retrain brings the link up in the new mode, and
+       the replay sends that flit in the smaller mode (4 steps).
+     - A retrain during a switch comes up in the larger mode and reruns the
+       switch.
+   * - If the countdown starts while a large flit is unacked, a retrain after
+       the switch replays it in the smaller mode.
+     - The drain before the first control flit stays.
+   * - A receiver that counts only good flits loses a slot for every corrupted
+       flit between control flits, and its count disagrees with the next control
+       flit (7 steps).
+     - Every slot counts, good or not.
+   * - All four control flits are lost. B stays in the old mode and every
+       new-mode flit fails. Without a retrain on replays without progress the
+       link never recovers.
+     - The replay limit leads to a retrain, which comes up in the new mode.
+   * - LL ready stays high in the slot after an inserted flit. The message taken
+       then must wait behind the reserved stored flit, two slots in all.
+     - LL ready is low while the next slot is reserved.
+   * - Without a reserved slot, an LL message in every slot inserts an LL flit
+       in every slot, and the stored flit never leaves.
+     - At most one inserted flit ahead of each stored flit.
+
+The liveness counterexamples printed by rumur run to 25 to 35 steps and are not
+the shortest. The failing cases above give their core, which the directed tests
+below reproduce.
+
+Directed tests
+--------------
+
+Each finding becomes a directed test of the retry, receive and training logic.
+Faults are injected by the lane model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - steps
+     - expected outcome
+   * - ``retry_ack_passes_pointer``
+     - Send three payload flits. Set the replay timer so that it expires just
+       before the ack for the second flit arrives. Repeat with the ack arriving
+       after the first replayed flit has left.
+     - The replay skips the acked flits and resumes after the ack, or ends.
+       Every flit is delivered once and in order.
+   * - ``retry_full_window_wrap``
+     - Send 1,000 payload flits. Then corrupt every flit from B to A while A
+       fills its 64-flit window across the wrap, and stop corrupting.
+     - A's first good header acks all 64 flits at once. The ack-discard counter
+       stays at zero.
+   * - ``retry_nak_oldest_wrap``
+     - As above, and also corrupt the oldest unacked flit on its way to B.
+     - B's NAK names ``last_acked`` and is accepted. A replays all 64 flits in
+       order. Nothing is lost or duplicated.
+   * - ``retry_lost_nak``
+     - Corrupt one payload flit from A to B and the flit from B to A that
+       carries the NAK.
+     - No second NAK. A's timer replays from the oldest unacked flit. The
+       timeout counter goes up by one.
+   * - ``retry_corrupt_idle``
+     - With nothing unacked, corrupt one idle flit from A to B.
+     - B sends one NAK naming the last flit it delivered. A replays nothing.
+   * - ``mode_retrain_in_drain``
+     - Switch from FEC off to 16 parity with flits packed for 248 bytes
+       unacked (acks held back by corrupted headers), and force a retrain
+       before the first control flit.
+     - The link comes up with FEC off, replays the stored flits, reruns the
+       switch and finishes it. No flit packed for 248 bytes is sent at 16
+       parity, and no bulk is lost.
+   * - ``mode_drain_then_nak``
+     - Switch from FEC off to 16 parity with flits unacked, then corrupt the
+       first payload flit after the switch.
+     - The first control flit leaves only after every 248-byte flit is acked.
+       The replay after the switch sends only flits packed for 216 bytes.
+   * - ``mode_corrupt_between_controls``
+     - During a countdown, corrupt the second control flit and a payload flit
+       between the third and fourth.
+     - Both ends switch at the same flit. The first new-mode flit passes its
+       CRC.
+   * - ``mode_all_controls_lost``
+     - Corrupt all four control flits of a switch.
+     - B stays in the old mode and new-mode flits fail. The replay limit
+       triggers a retrain, the link comes up in the new mode and replays from
+       the oldest unacked flit. No bulk is lost.
+   * - ``ll_replay_inserted``
+     - Replay flits that carried bulk in words 1 to 15 while LL messages are
+       offered in every cycle.
+     - Inserted LL flits and stored flits alternate and the replay finishes.
+       ``o_ll_ready`` is low in the slot before each reserved slot. Every
+       accepted LL message leaves in the next flit slot.
+
+What the models leave out
+-------------------------
+
+- Time. The replay timer fires at any point while flits are unacked, early ones
+  included, which covers every timer setting. Latencies of the verdict, the
+  header build and the NAK are not modeled, and neither is the condition that
+  the worst-case verdict on the first control flit precedes the switch.
+- CRC escapes. Every corruption is caught, so a wrong but accepted header is
+  not modeled.
+- Credits, segments, LL content and FEC. Retrain is instantaneous and loses all
+  flits in flight.
+- The direction from B to A in the mode-switch model, the sideband messages
+  (the agreement is one atomic event), the leader tie-break, lane repair and a
+  second switch.
+- Fairness. The liveness property says that completion stays reachable from
+  every state. It gives no bound on the number of replays.
+- Larger sizes. A first version of the retry model, with three flits in flight,
+  ten payload flits from A, three from B and no merging of idle flits, passed
+  about 40 million states without error and without finishing in ten minutes.
+  It was cut down to the sizes above.

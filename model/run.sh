@@ -1,0 +1,140 @@
+#!/bin/sh
+set -u
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+BUILD=${MODEL_BUILD:-$ROOT/build/model}
+THREADS=${MODEL_THREADS:-2}
+LIMIT=${MODEL_TIME_LIMIT:-300}
+SELECT="$*"
+
+mkdir -p "$BUILD" || exit 1
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "MODEL FAILED: $tool not found"
+    exit 1
+  fi
+done
+
+failures=0
+ran=""
+
+# check NAME MODEL EXPECT [SED-ARGS]
+# EXPECT is "pass" or a message that the verifier must report. A broken copy is
+# the model edited by SED-ARGS, and it passes only when caught.
+check() {
+  name=$1
+  model=$ROOT/model/$2
+  expect=$3
+  shift 3
+
+  if [ -n "$SELECT" ]; then
+    case " $SELECT " in
+      *" $name "*) ;;
+      *) return ;;
+    esac
+  fi
+  ran="$ran $name"
+
+  if [ ! -f "$model" ]; then
+    echo "FAIL $name: $model missing"
+    failures=$((failures + 1))
+    return
+  fi
+
+  source=$BUILD/$name.m
+  if [ $# -gt 0 ]; then
+    sed "$@" "$model" >"$source"
+    if cmp -s "$model" "$source"; then
+      echo "FAIL $name: the edit did not apply"
+      failures=$((failures + 1))
+      return
+    fi
+  else
+    cp "$model" "$source"
+  fi
+
+  if ! rumur --quiet --threads "$THREADS" --colour off --output "$BUILD/$name.c" "$source" \
+      >"$BUILD/$name.gen.log" 2>&1; then
+    echo "FAIL $name: rumur failed, see $BUILD/$name.gen.log"
+    failures=$((failures + 1))
+    return
+  fi
+  if ! cc -O2 -mcx16 -o "$BUILD/$name" "$BUILD/$name.c" -lpthread \
+      >"$BUILD/$name.cc.log" 2>&1; then
+    echo "FAIL $name: cc failed, see $BUILD/$name.cc.log"
+    failures=$((failures + 1))
+    return
+  fi
+
+  start=$(date +%s)
+  timeout "$LIMIT" "$BUILD/$name" >"$BUILD/$name.log" 2>&1
+  status=$?
+  seconds=$(($(date +%s) - start))
+  states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' "$BUILD/$name.log" | tail -n 1)
+
+  if [ "$status" -eq 124 ]; then
+    echo "FAIL $name: over the ${LIMIT} s limit"
+    failures=$((failures + 1))
+  elif [ "$expect" = pass ]; then
+    if [ "$status" -eq 0 ] && grep -q "No error found" "$BUILD/$name.log"; then
+      echo "PASS $name: ${states:-?} states, ${seconds} s"
+    else
+      echo "FAIL $name: exit $status, see $BUILD/$name.log"
+      failures=$((failures + 1))
+    fi
+  else
+    if [ "$status" -ne 0 ] && grep -qF "$expect" "$BUILD/$name.log"; then
+      echo "PASS $name: caught \"$expect\" after ${states:-?} states, ${seconds} s"
+    else
+      echo "FAIL $name: expected \"$expect\", exit $status, see $BUILD/$name.log"
+      failures=$((failures + 1))
+    fi
+  fi
+}
+
+# MODELS
+check retry_link retry_link.m pass
+check mode_switch mode_switch.m pass
+check replay_ll replay_ll.m pass
+
+# BROKEN COPIES
+check retry_link_stale_pointer retry_link.m "replay pointer outside the unacked range" \
+  -e 's/elsif tx\[e\]\.replaying & offset >= ptr_pos then/elsif false \& offset >= ptr_pos then/'
+check retry_link_ack_field_w retry_link.m "liveness property \"every payload delivered and acked\" violated" \
+  -e 's/^  ACK_MOD: 4;/  ACK_MOD: 2;/'
+check retry_link_valid_w retry_link.m "liveness property \"every payload delivered and acked\" violated" \
+  -e 's/^  if offset > outstanding(e) then/  if offset >= WINDOW then return; end;\n&/'
+check retry_link_no_timeout retry_link.m "liveness property \"every payload delivered and acked\" violated" \
+  -e 's/^    outstanding(e) > 0$/    false/'
+check mode_switch_retrain_new_mode mode_switch.m \
+  "flit packed for the larger space sent in the smaller mode" \
+  -e 's/^    mode := larger(old_mode, new_mode);/    mode := new_mode;/'
+check mode_switch_no_drain mode_switch.m \
+  "flit packed for the larger space sent in the smaller mode" \
+  -e 's/^  phase = DRAIN & !large_flit_stored() & /  phase = DRAIN \& /'
+check mode_switch_count_good_only mode_switch.m "control flits disagree on the switch slot" \
+  -e '/^rule "receive corrupted flit"/,/^end;/s/^  count_slot();/  -- slot not counted/'
+check mode_switch_no_replay_limit mode_switch.m \
+  "liveness property \"every payload delivered and the switch finished\" violated" \
+  -e 's/^  stalls = REPLAY_LIMIT$/  false/'
+check replay_ll_ready_ignores_slot replay_ll.m "held LL message has a slot" \
+  -e 's/^  return !ll_held & !reserved;/  return !ll_held;/'
+check replay_ll_no_reservation replay_ll.m "replay stopped by LL traffic" \
+  -e 's/^  reserved := true;/  reserved := false;/'
+
+for name in $SELECT; do
+  case " $ran " in
+    *" $name "*) ;;
+    *)
+      echo "FAIL $name: no such check"
+      failures=$((failures + 1))
+      ;;
+  esac
+done
+
+if [ "$failures" -ne 0 ]; then
+  echo "MODEL FAILED: $failures check(s)"
+  exit 1
+fi
+echo "MODEL PASSED"
