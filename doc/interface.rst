@@ -289,7 +289,8 @@ Segments tile it exactly. Every segment starts with a header word.
 A null segment pads unused space so that the receiver never walks word by word. The transmitter follows
 these rules, and a receiver may rely on them:
 
-- at most two segment headers start in one beat, and at most one of them per class;
+- at most two segment headers start in one beat;
+- at most two fragments of one class lie in one beat, counting a segment continued from the previous beat;
 - at most four receive-buffer lines are written per class by one flit (a line is written when it fills or
   when a message ends in it);
 - a replay may add one null segment where the stored flit ended, so a receiver handles up to three segment
@@ -439,8 +440,8 @@ An LL message is accepted by one handshake on ``i_ll_valid``/``o_ll_ready``. The
 most one message is accepted per flit slot and none waits more than one slot. LL messages have no credit and
 are never replayed.
 
-At the receiver the message leaves as a speculative copy before FEC or CRC are done, with the tag and
-length from the raw descriptor and a 4-bit receive index that counts every emitted copy. Every speculative
+At the receiver the message leaves as a speculative copy before FEC or CRC are done whenever the raw
+header has type idle or payload and its LL bit set, with the tag and length from the raw descriptor and a 4-bit receive index that counts every emitted copy. Every speculative
 copy gets exactly one verdict, keyed by its index and its tag as emitted. Verdicts may come out of the order
 of the copies.
 
@@ -465,7 +466,8 @@ of the copies.
    * - the raw LL bit was set by an error (corrected header has no LL)
      - poison, reason 1 (CRC passes) or 2
      - nothing
-   * - the corrected header shows LL but the raw one did not
+   * - the corrected header shows LL but the raw one did not qualify for a copy (LL bit clear, or type
+       control or reserved)
      - one poison (reason 1) with a new index, and no speculative copy
      - the corrected copy with that index, ``o_llo_final`` set
 

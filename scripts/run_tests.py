@@ -42,15 +42,35 @@ def read_known(path):
         return {line.split("#", 1)[0].strip() for line in handle if line.split("#", 1)[0].strip()}
 
 
+def source_files(root, flist):
+    files = []
+    with open(os.path.join(root, flist)) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].split("#", 1)[0].strip()
+            if line.startswith("-f "):
+                files += source_files(root, line[3:].strip())
+            elif line and not line.startswith(("-", "+")):
+                files.append(line)
+    return [flist, *files]
+
+
 def build(test, root, build_root, jobs):
     key = hashlib.sha1(f"{test['top']}:{test['flist']}".encode()).hexdigest()[:8]
+    digest = hashlib.sha1(" ".join(VERILATOR_FLAGS).encode())
+    listed = source_files(root, test["flist"])
+    folders = sorted({os.path.dirname(path) for path in listed})
+    included = [os.path.join(folder, name) for folder in folders
+                for name in sorted(os.listdir(os.path.join(root, folder))) if name.endswith(".svh")]
+    for path in listed + included + ["rtl/lint.vlt"]:
+        with open(os.path.join(root, path), "rb") as handle:
+            digest.update(handle.read())
     mdir = os.path.join(build_root, "obj", f"{test['top']}_{key}")
     with _build_locks_guard:
         lock = _build_locks.setdefault(mdir, threading.Lock())
     with lock:
         binary = os.path.join(mdir, "sim")
         stamp = os.path.join(mdir, "ok")
-        if os.path.exists(stamp):
+        if os.path.exists(stamp) and open(stamp).read() == digest.hexdigest():
             return binary, None
         os.makedirs(mdir, exist_ok=True)
         cmd = ["verilator", *VERILATOR_FLAGS, "-f", test["flist"], "--top-module", test["top"],
@@ -60,7 +80,8 @@ def build(test, root, build_root, jobs):
             result = subprocess.run(cmd, cwd=root, stdout=out, stderr=subprocess.STDOUT)
         if result.returncode != 0:
             return None, log
-        open(stamp, "w").close()
+        with open(stamp, "w") as handle:
+            handle.write(digest.hexdigest())
         return binary, None
 
 

@@ -106,9 +106,16 @@ module kd_ll_port
     end
   end
 
+  // Bytes beyond the length go out as zero
+  logic [LL_W-1:0] in_data_masked;
+
+  for (genvar k = 0; k < LL_BYTES; k++) begin : g_len_mask
+    assign in_data_masked[8*k+:8] = (LL_LEN_W'(k) < i_ll_len) ? i_ll_data[8*k+:8] : 8'h00;
+  end
+
   always_ff @(posedge i_clk) begin
     if (ll_accept) begin
-      o_tx_data <= i_ll_data;
+      o_tx_data <= in_data_masked;
       o_tx_tag  <= i_ll_tag;
       o_tx_len  <= i_ll_len;
     end

@@ -26,6 +26,12 @@ module kd_ram_1r1w #(
   logic [COLS*TILE_W-1:0] wr_data_pad;
   logic [ROWS-1:0][COLS*TILE_W-1:0] rd_tile;
   logic [RSW-1:0] rd_row_r;
+  logic [TAW-1:0] wr_tile_addr;
+  logic [TAW-1:0] rd_tile_addr;
+
+  // Arrays shallower than a tile use its low rows
+  assign wr_tile_addr = TAW'(i_wr_addr);
+  assign rd_tile_addr = TAW'(i_rd_addr);
 
   assign wr_data_pad = {{(COLS * TILE_W - WIDTH) {1'b0}}, i_wr_data};
 
@@ -45,10 +51,10 @@ module kd_ram_1r1w #(
             .rclk     (i_clk),
             .wclk     (i_clk),
             .ren_in   (i_rd_en & rd_sel),
-            .raddr_in (i_rd_addr[TAW-1:0]),
+            .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
             .wen_in   (i_wr_en & wr_sel),
-            .waddr_in (i_wr_addr[TAW-1:0]),
+            .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
         );
@@ -57,10 +63,10 @@ module kd_ram_1r1w #(
             .rclk     (i_clk),
             .wclk     (i_clk),
             .ren_in   (i_rd_en & rd_sel),
-            .raddr_in (i_rd_addr[TAW-1:0]),
+            .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
             .wen_in   (i_wr_en & wr_sel),
-            .waddr_in (i_wr_addr[TAW-1:0]),
+            .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
         );
@@ -69,10 +75,10 @@ module kd_ram_1r1w #(
             .rclk     (i_clk),
             .wclk     (i_clk),
             .ren_in   (i_rd_en & rd_sel),
-            .raddr_in (i_rd_addr[TAW-1:0]),
+            .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
             .wen_in   (i_wr_en & wr_sel),
-            .waddr_in (i_wr_addr[TAW-1:0]),
+            .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
         );
