@@ -293,8 +293,10 @@ these rules, and a receiver may rely on them:
 - at most two fragments of one class lie in one beat, counting a segment continued from the previous beat;
 - at most four receive-buffer lines are written per class by one flit (a line is written when it fills or
   when a message ends in it);
-- a replay may add one null segment where the stored flit ended, so a receiver handles up to three segment
-  headers in one beat.
+- a flit packed for a smaller slot space than the mode it is sent in (a replay after a switch that raised
+  the space, or a new flit packed during a switch) ends with a null segment from its packed end to the
+  current bulk end, so a receiver handles up to three segment headers in one beat, the third being that
+  null segment.
 
 Control flits
 ~~~~~~~~~~~~~
