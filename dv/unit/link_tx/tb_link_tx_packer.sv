@@ -1,0 +1,809 @@
+// Unit testbench of the transmit class queues and the flit packer.
+module tb_link_tx_packer;
+  import kd_pkg::*;
+  import kd_ltx_pkg::*;
+
+  localparam int unsigned NC = NUM_CLASSES;
+  localparam int unsigned WATCHDOG = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  logic tx_en;
+  logic init;
+  logic abort;
+  kd_mode_t mode;
+  logic sw_req;
+  kd_mode_t sw_mode;
+  logic sw_done;
+  kd_mode_t tx_mode;
+  logic [31:0] wrr_weights;
+
+  logic [NC-1:0] cls_valid;
+  logic [NC-1:0] cls_ready;
+  kd_line_t [NC-1:0] cls_line;
+  kd_txq_t [NC-1:0] win;
+  logic [NC-1:0][4:0] take;
+  logic [NC-1:0][MSG_PTR_W-1:0] plan_msg;
+  kd_msg_desc_t [NC-1:0] desc0;
+  kd_msg_desc_t [NC-1:0] desc1;
+
+  logic ll_valid;
+  logic [LL_W-1:0] ll_data;
+  logic [LL_TAG_W-1:0] ll_tag;
+  logic [LL_LEN_W-1:0] ll_len;
+  logic ll_take;
+  logic ll_block;
+
+  logic peer_credit_valid;
+  logic [2:0] peer_credit_class;
+  logic [CREDIT_W-1:0] peer_credit_count;
+  kd_seq_t local_ack;
+  logic local_ack_valid;
+  logic nak_pending;
+  logic nak_sent;
+  logic [NC-1:0][CREDIT_W-1:0] freed_count;
+
+  kd_seq_t next_seq;
+  kd_seq_t last_acked;
+  logic hold_new;
+  logic rp_take;
+  logic rp_rd_en;
+  kd_seq_t rp_rd_seq;
+  logic [1:0] rp_rd_beat;
+  logic new_valid;
+  logic [5:0] new_end;
+  logic new_ll;
+  logic st_valid;
+  kd_seq_t st_seq;
+  logic [1:0] st_idx;
+  kd_beat_t st_data;
+
+  logic beat_valid;
+  kd_beat_t beat;
+  logic [1:0] beat_idx;
+  kd_fec_e fec;
+  kd_width_e width;
+
+  // DUT
+  for (genvar c = 0; c < NC; c++) begin : g_q
+    logic [1:0] exists;
+    logic [1:0] done;
+    logic [1:0][7:0] words;
+    logic [1:0][1:0] bytes;
+    logic [MSG_PTR_W-1:0] head;
+    kd_tx_msgq #(
+        .DEPTH(MSGQ_DEPTH)
+    ) u_msgq (
+        .i_clk       (clk),
+        .i_rst_n     (rst_n),
+        .i_valid     (cls_valid[c]),
+        .o_ready     (cls_ready[c]),
+        .i_line      (cls_line[c]),
+        .o_win       (win[c]),
+        .i_take      (take[c]),
+        .i_plan_msg  (plan_msg[c]),
+        .o_msg_exists(exists),
+        .o_msg_done  (done),
+        .o_msg_words (words),
+        .o_msg_bytes (bytes),
+        .o_msg_head  (head)
+    );
+    assign desc0[c] = '{exists[0], done[0], words[0], bytes[0]};
+    assign desc1[c] = '{exists[1], done[1], words[1], bytes[1]};
+  end
+
+  kd_flit_packer u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_tx_en            (tx_en),
+      .i_init             (init),
+      .i_abort            (abort),
+      .i_mode             (mode),
+      .i_sw_req           (sw_req),
+      .i_sw_mode          (sw_mode),
+      .o_sw_done          (sw_done),
+      .o_tx_mode          (tx_mode),
+      .i_wrr_weights      (wrr_weights),
+      .i_win              (win),
+      .o_take             (take),
+      .o_plan_msg         (plan_msg),
+      .i_desc0            (desc0),
+      .i_desc1            (desc1),
+      .i_ll_valid         (ll_valid),
+      .i_ll_data          (ll_data),
+      .i_ll_tag           (ll_tag),
+      .i_ll_len           (ll_len),
+      .o_ll_take          (ll_take),
+      .o_ll_block         (ll_block),
+      .i_peer_credit_valid(peer_credit_valid),
+      .i_peer_credit_class(peer_credit_class),
+      .i_peer_credit_count(peer_credit_count),
+      .i_local_ack        (local_ack),
+      .i_local_ack_valid  (local_ack_valid),
+      .i_nak_pending      (nak_pending),
+      .o_nak_sent         (nak_sent),
+      .i_freed_count      (freed_count),
+      .i_next_seq         (next_seq),
+      .i_last_acked       (last_acked),
+      .i_hold_new         (hold_new),
+      .i_rp_valid         (1'b0),
+      .i_rp_seq           ('0),
+      .i_rp_ll            (1'b0),
+      .i_rp_end           ('0),
+      .o_rp_take          (rp_take),
+      .o_rp_rd_en         (rp_rd_en),
+      .o_rp_rd_seq        (rp_rd_seq),
+      .o_rp_rd_beat       (rp_rd_beat),
+      .i_rp_data          ('0),
+      .o_new_valid        (new_valid),
+      .o_new_end          (new_end),
+      .o_new_ll           (new_ll),
+      .o_st_valid         (st_valid),
+      .o_st_seq           (st_seq),
+      .o_st_idx           (st_idx),
+      .o_st_data          (st_data),
+      .o_beat_valid       (beat_valid),
+      .o_beat             (beat),
+      .o_beat_idx         (beat_idx),
+      .o_fec              (fec),
+      .o_width            (width)
+  );
+
+  // TEST CONFIGURATION
+  int seed;
+  int errors = 0;
+  int cycle = 0;
+  logic [NC-1:0] cls_on;  // class generates traffic
+  int msg_min[NC];
+  int msg_max[NC];
+  int gap_pct;  // chance of an idle cycle at a class source
+  int ll_pct;  // chance per cycle of a new LL message
+  int credit_delay;  // cycles before a started line is freed at the peer
+  int hold_pct;
+  logic quiet;  // sources stop starting messages
+
+  function automatic void fail(string msg);
+    $display("TEST FAILED cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  // Data byte k of message m of class c
+  function automatic logic [7:0] msg_byte(int c, int m, int k);
+    logic [31:0] x;
+    x = 32'(c) * 32'h9E37_79B9 ^ 32'(m) * 32'h85EB_CA6B ^ 32'(k) * 32'hC2B2_AE35;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    return x[23:16];
+  endfunction
+
+  // SOURCES
+  int src_msg[NC];  // message being sent
+  int src_len[NC];  // its bytes
+  int src_off[NC];  // bytes already sent
+  int src_msgs_sent[NC];
+  int exp_len[NC][$];  // lengths of messages accepted, per class
+
+  task automatic src_new_msg(int c);
+    src_len[c] = msg_min[c] + ($urandom % (msg_max[c] - msg_min[c] + 1));
+    src_off[c] = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cls_valid <= '0;
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        if (cls_valid[c] && cls_ready[c]) begin
+          if (src_off[c] == 0) exp_len[c].push_back(src_len[c]);
+          src_off[c] = src_off[c] + 64;
+          if (src_off[c] >= src_len[c]) begin
+            src_msg[c]++;
+            src_msgs_sent[c]++;
+            src_new_msg(c);
+          end
+          cls_valid[c] <= 1'b0;
+        end
+        if (!cls_valid[c] || (cls_valid[c] && cls_ready[c])) begin
+          if (cls_on[c] && !(quiet && src_off[c] == 0) && ($urandom % 100) >= gap_pct) begin
+            kd_line_t l;
+            int n;
+            l = '0;
+            n = src_len[c] - src_off[c];
+            if (n > 64) n = 64;
+            l.som   = (src_off[c] == 0);
+            l.eom   = (src_off[c] + 64 >= src_len[c]);
+            l.bytes = 6'(n - 1);
+            for (int k = 0; k < 64; k++) begin
+              l.data[8*k+:8] = (k < n) ? msg_byte(c, src_msg[c], src_off[c] + k) : 8'h00;
+            end
+            cls_line[c]  <= l;
+            cls_valid[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // PEER CREDIT
+  int used_lines[NC];  // lines started and not yet freed
+  int freed_total[NC];
+  int free_due[NC][$];  // cycle at which each started line is freed
+
+  always @(posedge clk) begin
+    peer_credit_valid <= 1'b0;
+    if (rst_n) begin
+      int c;
+      c = $urandom % NC;
+      while (free_due[c].size() != 0 && free_due[c][0] <= cycle) begin
+        void'(free_due[c].pop_front());
+        used_lines[c]--;
+        freed_total[c]++;
+      end
+      if (($urandom % 4) != 0) begin
+        peer_credit_valid <= 1'b1;
+        peer_credit_class <= 3'(c);
+        peer_credit_count <= 8'(freed_total[c]);
+      end
+    end
+  end
+
+  // LOCAL RECEIVE STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      freed_count <= '0;
+      local_ack <= '0;
+      local_ack_valid <= 1'b0;
+      nak_pending <= 1'b0;
+    end else begin
+      if (($urandom % 3) == 0) begin
+        int c;
+        c = $urandom % NC;
+        freed_count[c] <= freed_count[c] + 8'($urandom % 3);
+      end
+      if (($urandom % 50) == 0) begin
+        local_ack <= local_ack + kd_seq_t'($urandom % 5);
+        local_ack_valid <= 1'b1;
+      end
+      if (nak_sent) nak_pending <= 1'b0;
+      else if (($urandom % 200) == 0) nak_pending <= 1'b1;
+    end
+  end
+
+  // SEQUENCE AND ACKS
+  int ack_pct;
+  kd_seq_t acked_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      next_seq   <= '0;
+      last_acked <= '1;
+      acked_q.delete();
+    end else begin
+      if (new_valid) begin
+        next_seq <= next_seq + 1'b1;
+        acked_q.push_back(next_seq);
+      end
+      if (acked_q.size() != 0 && ($urandom % 100) < ack_pct) last_acked <= acked_q.pop_front();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) hold_new <= 1'b0;
+    else if (($urandom % 16) == 0) hold_new <= (($urandom % 100) < hold_pct);
+  end
+
+  // LL SOURCE
+  int ll_sent = 0;
+  int ll_seen = 0;
+  logic [LL_TAG_W-1:0] ll_next_tag = '0;
+  int ll_valid_since;
+  int ll_wait_max = 0;
+  int ll_tag_q[$];
+  int ll_take_cycle_q[$];
+  logic [LL_W-1:0] ll_data_q[$];
+  int ll_len_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ll_valid <= 1'b0;
+    end else begin
+      if (ll_take) begin
+        ll_valid <= 1'b0;
+        ll_tag_q.push_back(int'(ll_tag));
+        ll_data_q.push_back(ll_data);
+        ll_len_q.push_back(int'(ll_len));
+        ll_take_cycle_q.push_back(cycle);
+        if (cycle - ll_valid_since > ll_wait_max) ll_wait_max = cycle - ll_valid_since;
+      end
+      if ((!ll_valid || ll_take) && !ll_block && tx_en && ($urandom % 100) < ll_pct) begin
+        int n;
+        n = 1 + ($urandom % 56);
+        ll_valid <= 1'b1;
+        ll_tag <= ll_next_tag;
+        ll_next_tag <= ll_next_tag + 1'b1;
+        ll_len <= 6'(n);
+        for (int k = 0; k < 56; k++) ll_data[8*k+:8] <= (k < n) ? 8'($urandom) : 8'h00;
+        ll_valid_since <= cycle + 1;
+        ll_sent++;
+      end
+    end
+  end
+
+  // FLIT PARSER AND RULE CHECKS
+  logic [63:0][31:0] flit;
+  int beat_cycle[4];
+  kd_fec_e flit_fec;
+  kd_width_e flit_width;
+  int flits = 0;
+  int payload_flits = 0;
+  int idle_flits = 0;
+  int control_flits = 0;
+  int ll_flits = 0;
+  kd_seq_t exp_seq;
+  int rx_msg[NC];
+  int rx_off[NC];  // bytes of the current message checked
+  int rx_words[NC];  // data words seen in this measurement
+  longint data_bytes = 0;
+  longint slot_bytes = 0;
+  int pad_nulls = 0;
+  int expect_switch_at = -1;
+  kd_mode_t expect_mode;
+  kd_mode_t tx_mode_at_ctrl;
+  int credit_hdr_count[NC];
+  int hdrs_since_class[NC];
+  int max_hdr_gap = 0;
+
+  function automatic void check_flit();
+    kd_hdr_t h;
+    int bulk_end;
+    int first;
+    int pos;
+    int hdrs_in_beat[4];
+    int cls_hdr_in_beat[4][NC];
+    int lines_in_flit[NC];
+    int nsegs;
+    bit pad_seen;
+    h = kd_hdr_t'(flit[0]);
+    bulk_end = 62 - int'(fec_t(flit_fec));
+    flits++;
+    slot_bytes += 4 * bulk_end;
+
+    // ack, nak, credit
+    if (h.ftype == FT_RSVD) fail("reserved flit type");
+    for (int c = 0; c < NC; c++) hdrs_since_class[c]++;
+    hdrs_since_class[h.credit_class] = 0;
+    for (int c = 0; c < NC; c++)
+    if (hdrs_since_class[c] > max_hdr_gap) max_hdr_gap = hdrs_since_class[c];
+
+    // mode switch bookkeeping
+    if (expect_switch_at >= 0) begin
+      if (flits - 1 < expect_switch_at && {flit_width, flit_fec} == {expect_mode.width, expect_mode.fec} &&
+          {flit_width, flit_fec} != {tx_mode_at_ctrl.width, tx_mode_at_ctrl.fec})
+        fail("flit in the new mode before the switch slot");
+      if (flits - 1 == expect_switch_at) begin
+        if ({flit_width, flit_fec} != {expect_mode.width, expect_mode.fec})
+          fail("switch slot not in the new mode");
+        expect_switch_at = -1;
+      end
+    end
+
+    // CRC and parity words are zero
+    for (int w = bulk_end + 1; w < 64; w++)
+    if (flit[w] != '0) fail($sformatf("word %0d beyond the bulk end", w));
+
+    // LL
+    first = 1;
+    if (h.ll) begin
+      kd_ll_desc_t d;
+      int tag;
+      int len;
+      logic [LL_W-1:0] data;
+      ll_flits++;
+      first = 16;
+      d = kd_ll_desc_t'(flit[1]);
+      if (ll_tag_q.size() == 0) begin
+        fail("LL in a flit with none taken");
+      end else begin
+        tag  = ll_tag_q.pop_front();
+        len  = ll_len_q.pop_front();
+        data = ll_data_q.pop_front();
+        void'(ll_take_cycle_q.pop_front());
+        if (int'(d.tag) != tag || int'(d.length) != len) fail("LL descriptor");
+        for (int j = 2; j < 16; j++) if (flit[j] != data[32*(j-2)+:32]) fail("LL data");
+        if (h.ftype == FT_CONTROL) fail("LL in a control flit");
+      end
+      ll_seen++;
+    end
+
+    if (h.ftype == FT_CONTROL) begin
+      kd_seg_hdr_t   s;
+      kd_ctrl_word_t cw;
+      control_flits++;
+      s  = kd_seg_hdr_t'(flit[1]);
+      cw = kd_ctrl_word_t'(flit[2]);
+      if (s.kind != SK_CONTROL || s.length != 8'd4) fail("control segment header");
+      if (cw.slots_left != 8'(SWITCH_SLOTS - int'(cw.index))) fail("control slots left");
+      if (cw.index == 2'd0) begin
+        expect_switch_at = flits - 1 + SWITCH_SLOTS;
+        expect_mode = cw.mode;
+        tx_mode_at_ctrl.width = flit_width;
+        tx_mode_at_ctrl.fec = flit_fec;
+      end
+      first = 3;
+      if (h.seq != '0) fail("control flit with a sequence number");
+    end
+
+    if (h.ftype == FT_PAYLOAD) begin
+      payload_flits++;
+      if (h.seq != exp_seq) fail($sformatf("sequence %0d, expected %0d", h.seq, exp_seq));
+      exp_seq = h.seq + 1'b1;
+    end else if (h.ftype == FT_IDLE) begin
+      idle_flits++;
+      if (h.seq != '0) fail("idle flit with a sequence number");
+    end
+
+    // walk the bulk area
+    for (int b = 0; b < 4; b++) begin
+      hdrs_in_beat[b] = 0;
+      for (int c = 0; c < NC; c++) cls_hdr_in_beat[b][c] = 0;
+    end
+    for (int c = 0; c < NC; c++) lines_in_flit[c] = 0;
+    pos = first;
+    nsegs = 0;
+    pad_seen = 0;
+    while (pos <= bulk_end) begin
+      kd_seg_hdr_t s;
+      int words;
+      s = kd_seg_hdr_t'(flit[pos]);
+      if (s.rsvd != '0 || s.rsvd_b != '0) fail("segment header reserved bits");
+      if (s.kind == SK_NULL) begin
+        words = int'(s.length);
+        if (s.som || s.eom) fail("null segment with SOM or EOM");
+        // a null that runs to the bulk end after the packed end is the pad; it is the third header allowed
+        if (pos + words == bulk_end && hdrs_in_beat[pos/16] == 2) pad_seen = 1;
+        else hdrs_in_beat[pos/16]++;
+        if (h.ftype == FT_PAYLOAD) pad_nulls += words + 1;
+      end else if (s.kind[3]) begin
+        int c;
+        int bytes;
+        c = int'(s.kind[2:0]);
+        bytes = int'(s.length);
+        words = (bytes + 3) / 4;
+        nsegs++;
+        hdrs_in_beat[pos/16]++;
+        cls_hdr_in_beat[pos/16][c]++;
+        if (h.ftype != FT_PAYLOAD) fail("bulk segment in a flit that is not payload");
+        if (bytes == 0 || bytes > 244) fail("bulk segment length");
+        if (!s.eom && (bytes % 4) != 0) fail("partial word without EOM");
+        if (s.som != (rx_off[c] == 0)) fail($sformatf("SOM flag class %0d", c));
+        if (exp_len[c].size() == 0) begin
+          fail($sformatf("class %0d data with no message queued", c));
+        end else begin
+          int len;
+          len = exp_len[c][0];
+          for (int k = 0; k < bytes; k++) begin
+            logic [7:0] got;
+            int w;
+            w   = pos + 1 + k / 4;
+            got = flit[w][8*(k%4)+:8];
+            if (got != msg_byte(c, rx_msg[c], rx_off[c] + k)) begin
+              fail($sformatf("class %0d message %0d byte %0d", c, rx_msg[c], rx_off[c] + k));
+              break;
+            end
+          end
+          // lines: written when a word fills a line or ends the message
+          for (int k = 0; k < words; k++) begin
+            int lw;
+            lw = rx_off[c] / 4 + k;
+            if ((lw % 16) == 0) begin
+              used_lines[c]++;
+              free_due[c].push_back(cycle + credit_delay);
+              if (used_lines[c] > int'(class_buf_lines(kd_class_e'(c))))
+                fail($sformatf("class %0d credit overrun", c));
+            end
+            if ((lw % 16) == 15 || (s.eom && k == words - 1)) lines_in_flit[c]++;
+          end
+          rx_off[c] += bytes;
+          rx_words[c] += words;
+          data_bytes += bytes;
+          if (s.eom) begin
+            if (rx_off[c] != len)
+              fail($sformatf("class %0d message length %0d, expected %0d", c, rx_off[c], len));
+            void'(exp_len[c].pop_front());
+            rx_msg[c]++;
+            rx_off[c] = 0;
+          end else if (rx_off[c] >= len) begin
+            fail("message longer than sent");
+          end
+        end
+      end else begin
+        fail($sformatf("segment kind %0d at word %0d", s.kind, pos));
+        break;
+      end
+      pos = pos + 1 + words;
+    end
+    if (pos != bulk_end + 1) fail($sformatf("bulk area not tiled: ends at %0d", pos - 1));
+    for (int b = 0; b < 4; b++) begin
+      if (hdrs_in_beat[b] > 2) begin
+        fail($sformatf("%0d headers in beat %0d", hdrs_in_beat[b], b));
+        if (errors < 3) for (int w = 0; w < 64; w++) $display("  word %0d %08x", w, flit[w]);
+      end
+      for (int c = 0; c < NC; c++)
+      if (cls_hdr_in_beat[b][c] > 1) fail("two headers of one class in a beat");
+    end
+    for (int c = 0; c < NC; c++)
+    if (lines_in_flit[c] > 4) fail($sformatf("class %0d wrote %0d lines", c, lines_in_flit[c]));
+    if (h.ftype == FT_PAYLOAD && nsegs == 0) fail("payload flit without bulk");
+  endfunction
+
+  int   ll_take_to_beat_max = 0;
+
+  // BEAT MONITOR
+  logic nak_sent_d;
+  always @(posedge clk) nak_sent_d <= nak_sent;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && beat_valid) begin
+      flit[16*beat_idx+:16] = beat;
+      if (beat_idx == 2'd0) begin
+        kd_hdr_t h0;
+        h0 = kd_hdr_t'(beat[31:0]);
+        flit_fec = fec;
+        flit_width = width;
+        if (h0.ll) begin
+          int d;
+          if (ll_take_cycle_q.size() == 0) fail("LL bit with no take");
+          else begin
+            d = cycle - ll_take_cycle_q[0];
+            if (d != 2) fail($sformatf("LL take to beat 0 took %0d cycles", d));
+            if (d > ll_take_to_beat_max) ll_take_to_beat_max = d;
+          end
+        end
+        if (h0.nak != nak_sent_d) fail("NAK bit and o_nak_sent disagree");
+      end
+      if (width == WIDTH_X16 && beat_idx != 2'd0 && beat_cycle[beat_idx-1] != cycle - 1)
+        fail("x16 beats not back to back");
+      if (width == WIDTH_X8 && beat_idx != 2'd0 && beat_cycle[beat_idx-1] != cycle - 2)
+        fail("x8 beats not two apart");
+      beat_cycle[beat_idx] = cycle;
+      if (beat_idx == 2'd3) check_flit();
+    end
+  end
+
+  // Stored beats match the sent payload beats
+  always @(posedge clk) begin
+    if (rst_n && st_valid && beat_valid) begin
+      if (st_data != beat || st_idx != beat_idx) fail("stored beat differs from the sent beat");
+    end
+  end
+
+  // PHASES
+  task automatic do_reset();
+    rst_n  <= 1'b0;
+    tx_en  <= 1'b0;
+    init   <= 1'b0;
+    abort  <= 1'b0;
+    sw_req <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int c = 0; c < NC; c++) begin
+      exp_len[c].delete();
+      free_due[c].delete();
+      used_lines[c] = 0;
+      freed_total[c] = 0;
+      rx_msg[c] = 0;
+      rx_off[c] = 0;
+      src_msg[c] = 0;
+      src_off[c] = 0;
+      src_new_msg(c);
+      hdrs_since_class[c] = 0;
+    end
+    ll_tag_q.delete();
+    ll_len_q.delete();
+    ll_data_q.delete();
+    ll_take_cycle_q.delete();
+    exp_seq = '0;
+    expect_switch_at = -1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (cls_ready != '0) fail("ready in the first cycle after reset");
+    @(posedge clk);
+    init <= 1'b1;
+    @(posedge clk);
+    init <= 1'b0;
+  endtask
+
+  task automatic link_up(kd_mode_t m);
+    mode  <= m;
+    tx_en <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Wait until every class queue and the pipeline are empty
+  task automatic drain();
+    int n;
+    quiet = 1;
+    n = 0;
+    while (n < 20000) begin
+      bit empty;
+      @(posedge clk);
+      empty = 1;
+      for (int c = 0; c < NC; c++) if (exp_len[c].size() != 0 || src_off[c] != 0) empty = 0;
+      if (empty) break;
+      n++;
+    end
+    repeat (40) @(posedge clk);
+    quiet = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (exp_len[c].size() != 0)
+        fail($sformatf("class %0d has %0d messages undelivered", c, exp_len[c].size()));
+    end
+  endtask
+
+  task automatic measure(int cycles, output real eff, output int words[NC]);
+    longint d0;
+    longint s0;
+    int w0[NC];
+    d0 = data_bytes;
+    s0 = slot_bytes;
+    for (int c = 0; c < NC; c++) w0[c] = rx_words[c];
+    repeat (cycles) @(posedge clk);
+    eff = real'(data_bytes - d0) / real'(slot_bytes - s0);
+    for (int c = 0; c < NC; c++) words[c] = rx_words[c] - w0[c];
+  endtask
+
+  function automatic void traffic(logic [NC-1:0] on, int min_b, int max_b);
+    cls_on = on;
+    for (int c = 0; c < NC; c++) begin
+      msg_min[c] = min_b;
+      msg_max[c] = max_b;
+    end
+  endfunction
+
+  kd_mode_t m;
+  real eff;
+  int words[NC];
+  int single_channel;
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "link_tx_packer";
+    single_channel = (test_name == "link_tx_packer_1ch");
+    void'($urandom(seed));
+    wrr_weights = 32'h1111_1111;
+    gap_pct = 0;
+    ll_pct = 0;
+    credit_delay = 40;
+    hold_pct = 0;
+    ack_pct = 100;
+    quiet = 0;
+    traffic('0, 64, 64);
+    tx_en = 1'b0;
+    init = 1'b0;
+    abort = 1'b0;
+    sw_req = 1'b0;
+    mode = '0;
+    sw_mode = '0;
+
+    if (single_channel != 0) begin
+      // one stream channel, 1,024-byte packets, 16 parity
+      do_reset();
+      traffic(8'b0001_0000, 1024, 1024);
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      repeat (2000) @(posedge clk);
+      measure(20000, eff, words);
+      $display(
+          "RESULT packer efficiency, one stream channel, 1024-byte packets, 16 parity: %0.2f %% (target 97 %%)",
+          eff * 100.0);
+      if (eff < 0.97) fail($sformatf("one-channel efficiency %0.2f %% below 97 %%", eff * 100.0));
+      drain();
+    end else begin
+      // 1. efficiency: four stream channels, 1,024-byte packets, 16 parity
+      do_reset();
+      traffic(8'b1111_0000, 1024, 1024);
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      repeat (2000) @(posedge clk);
+      measure(20000, eff, words);
+      $display(
+          "RESULT packer efficiency, four stream channels, 1024-byte packets, 16 parity: %0.2f %% (target 97 %%)",
+          eff * 100.0);
+      if (eff < 0.97) fail($sformatf("efficiency %0.2f %% below 97 %%", eff * 100.0));
+      drain();
+
+      // 2. weighted round robin shares, all classes saturated
+      wrr_weights = 32'h4211_2413;
+      traffic('1, 512, 512);
+      credit_delay = 20;
+      repeat (1000) @(posedge clk);
+      measure(30000, eff, words);
+      begin
+        int total_w;
+        int total_words;
+        total_w = 0;
+        total_words = 0;
+        for (int c = 0; c < NC; c++) begin
+          total_w += int'(wrr_weights[4*c+:4]);
+          total_words += words[c];
+        end
+        for (int c = 0; c < NC; c++) begin
+          real share;
+          real want;
+          share = real'(words[c]) / real'(total_words);
+          want  = real'(wrr_weights[4*c+:4]) / real'(total_w);
+          $display("WRR class %0d weight %0d share %0.3f target %0.3f", c, wrr_weights[4*c+:4],
+                   share, want);
+          if (share < want * 0.9 || share > want * 1.1)
+            fail($sformatf("WRR share of class %0d", c));
+        end
+      end
+      drain();
+      wrr_weights = 32'h1111_1111;
+
+      // 3. random traffic, backpressure, tight credit, LL, holds, mode switches
+      traffic('1, 1, 700);
+      gap_pct = 30;
+      ll_pct = 20;
+      credit_delay = 300;
+      hold_pct = 20;
+      ack_pct = 5;
+      for (int r = 0; r < 6; r++) begin
+        repeat (4000) @(posedge clk);
+        sw_mode <= '{(r % 2 == 0) ? WIDTH_X16 : WIDTH_X8, kd_fec_e'((r + 1) % 3)};
+        sw_req  <= 1'b1;
+        @(posedge clk);
+        sw_req <= 1'b0;
+        wait (sw_done);
+        @(posedge clk);
+        if (tx_mode != sw_mode) fail("mode after switch");
+      end
+      repeat (3000) @(posedge clk);
+
+      // 4. reset in the middle of traffic, then short messages at x8
+      do_reset();
+      traffic('1, 1, 40);
+      gap_pct = 10;
+      m = '{WIDTH_X8, FEC_P8};
+      link_up(m);
+      repeat (6000) @(posedge clk);
+      drain();
+
+      // 5. abort and restart keeps the queues consistent
+      traffic('1, 1, 300);
+      repeat (3000) @(posedge clk);
+      abort <= 1'b1;
+      tx_en <= 1'b0;
+      @(posedge clk);
+      abort <= 1'b0;
+      repeat (50) @(posedge clk);
+      $display("note: flits cut by the abort are not checked; their payload is the replay's job");
+    end
+
+    $display("flits %0d payload %0d idle %0d control %0d with LL %0d, LL sent %0d seen %0d", flits,
+             payload_flits, idle_flits, control_flits, ll_flits, ll_sent, ll_seen);
+    $display(
+        "LL take to beat 0: %0d cycles; longest LL wait for a take: %0d cycles; longest gap between reports of a class: %0d headers",
+        ll_take_to_beat_max, ll_wait_max, max_hdr_gap);
+    if (single_channel == 0) begin
+      if (control_flits == 0 || idle_flits == 0 || payload_flits == 0 || ll_flits == 0)
+        fail("a flit type was never sent");
+      if (ll_wait_max > 4 + 4) fail("an LL message waited more than one slot");
+      if (max_hdr_gap > 64) fail("a credit class went unreported for more than 64 headers");
+    end
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "TEST FAILED watchdog");
+  end
+
+endmodule

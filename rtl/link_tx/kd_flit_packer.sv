@@ -1,0 +1,589 @@
+// Flit slot engine: decides each slot's flit, builds headers, LL, control and replay beats, and drives the beats out.
+module kd_flit_packer
+  import kd_pkg::*;
+  import kd_ltx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // link control
+    input  logic     i_tx_en,
+    input  logic     i_init,
+    input  logic     i_abort,
+    input  kd_mode_t i_mode,
+    input  logic     i_sw_req,
+    input  kd_mode_t i_sw_mode,
+    output logic     o_sw_done,
+    output kd_mode_t o_tx_mode,
+
+    input logic [31:0] i_wrr_weights,
+
+    // class queues
+    input  kd_txq_t      [NUM_CLASSES-1:0]                i_win,
+    output logic         [NUM_CLASSES-1:0][          4:0] o_take,
+    output logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] o_plan_msg,
+    input  kd_msg_desc_t [NUM_CLASSES-1:0]                i_desc0,
+    input  kd_msg_desc_t [NUM_CLASSES-1:0]                i_desc1,
+
+    // LL holding register
+    input  logic                i_ll_valid,
+    input  logic [    LL_W-1:0] i_ll_data,
+    input  logic [LL_TAG_W-1:0] i_ll_tag,
+    input  logic [LL_LEN_W-1:0] i_ll_len,
+    output logic                o_ll_take,
+    output logic                o_ll_block,
+
+    // receive side
+    input  logic                                 i_peer_credit_valid,
+    input  logic [            2:0]               i_peer_credit_class,
+    input  logic [   CREDIT_W-1:0]               i_peer_credit_count,
+    input  logic [      ACK_W-1:0]               i_local_ack,
+    input  logic                                 i_local_ack_valid,
+    input  logic                                 i_nak_pending,
+    output logic                                 o_nak_sent,
+    input  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] i_freed_count,
+
+    // replay buffer and sequence
+    input  kd_seq_t                   i_next_seq,
+    input  kd_seq_t                   i_last_acked,
+    input  logic                      i_hold_new,
+    input  logic                      i_rp_valid,
+    input  kd_seq_t                   i_rp_seq,
+    input  logic                      i_rp_ll,
+    input  logic     [WORD_IDX_W-1:0] i_rp_end,
+    output logic                      o_rp_take,
+    output logic                      o_rp_rd_en,
+    output kd_seq_t                   o_rp_rd_seq,
+    output logic     [BEAT_IDX_W-1:0] o_rp_rd_beat,
+    input  kd_beat_t                  i_rp_data,
+    output logic                      o_new_valid,
+    output logic     [WORD_IDX_W-1:0] o_new_end,
+    output logic                      o_new_ll,
+    output logic                      o_st_valid,
+    output kd_seq_t                   o_st_seq,
+    output logic     [BEAT_IDX_W-1:0] o_st_idx,
+    output kd_beat_t                  o_st_data,
+
+    // beats to the encoder
+    output logic                       o_beat_valid,
+    output kd_beat_t                   o_beat,
+    output logic      [BEAT_IDX_W-1:0] o_beat_idx,
+    output kd_fec_e                    o_fec,
+    output kd_width_e                  o_width
+);
+
+  localparam int unsigned SEQ_WINDOW = REPLAY_FLITS;
+  localparam logic [ACK_W-1:0] NO_ACK = '1;  // low bits of sequence 1023, the value before 0
+
+  typedef struct packed {
+    kd_flit_kind_e         kind;
+    logic                  payload;
+    logic                  ll;
+    kd_seq_t               seq;
+    logic [WORD_IDX_W-1:0] pack_end;
+    logic [WORD_IDX_W-1:0] bulk_end;
+    kd_mode_t              mode;
+    logic [1:0]            ctrl_index;
+    kd_mode_t              ctrl_mode;
+    logic                  rp_ll;
+    logic [WORD_IDX_W-1:0] rp_end;
+    logic                  cut;
+  } flit_t;
+
+  typedef enum logic [1:0] {
+    SW_IDLE  = 2'd0,
+    SW_WAIT  = 2'd1,  // stored flits packed for more space than the target still unacked
+    SW_CTRL  = 2'd2,
+    SW_COUNT = 2'd3
+  } sw_state_e;
+
+  function automatic logic [WORD_IDX_W-1:0] min_end(input kd_fec_e a, input kd_fec_e b);
+    logic [WORD_IDX_W-1:0] end_a;
+    logic [WORD_IDX_W-1:0] end_b;
+    end_a = bulk_end_word(a);
+    end_b = bulk_end_word(b);
+    return (end_a < end_b) ? end_a : end_b;
+  endfunction
+
+  // SLOT ENGINE
+  logic slot_on_r;
+  logic [2:0] phase_r;
+  logic [2:0] slot_last_r;
+  logic up_r;  // flits have been flowing since the last start
+  kd_mode_t tx_mode_r;
+  flit_t cur_flit_r;
+  logic reserved_r;  // this slot belongs to a flit that cannot carry LL
+  logic dec;
+
+  assign dec = !slot_on_r && i_tx_en && !i_abort;
+
+  // MODE SWITCH
+  sw_state_e sw_state_r;
+  kd_mode_t sw_target_r;
+  kd_seq_t sw_seq_r;
+  logic [1:0] ctrl_index_r;
+  logic [4:0] sw_count_r;
+  logic switch_now;
+  logic big_acked;
+  kd_seq_t big_distance;
+  kd_mode_t mode_now;
+
+  assign switch_now = up_r && (sw_state_r == SW_COUNT) && (sw_count_r == 5'd0);
+  assign mode_now = !up_r ? i_mode : (switch_now ? sw_target_r : tx_mode_r);
+  assign big_distance = sw_seq_r - i_last_acked;
+  assign big_acked = (big_distance == '0) || (big_distance > kd_seq_t'(SEQ_WINDOW));
+
+  // SLOT DECISION
+  flit_t dec_flit;
+  logic take_ll;
+  logic reserve_nxt;
+  logic payload;
+  logic [WORD_IDX_W-1:0] pack_end_now;
+  logic ctrl_due;
+
+  assign ctrl_due = up_r && (sw_state_r == SW_CTRL);
+  assign pack_end_now = (up_r && sw_state_r != SW_IDLE && !switch_now) ? min_end(
+      tx_mode_r.fec, sw_target_r.fec
+  ) : bulk_end_word(
+      mode_now.fec
+  );
+
+  always_comb begin
+    dec_flit = '0;
+    reserve_nxt = 1'b0;
+    dec_flit.mode = mode_now;
+    dec_flit.bulk_end = bulk_end_word(mode_now.fec);
+    dec_flit.pack_end = pack_end_now;
+    dec_flit.ctrl_index = ctrl_index_r;
+    dec_flit.ctrl_mode = sw_target_r;
+    dec_flit.rp_ll = i_rp_ll;
+    dec_flit.rp_end = i_rp_end;
+    if (ctrl_due) begin
+      if (i_ll_valid && !reserved_r) begin
+        dec_flit.kind = FK_LL_ONLY;
+        reserve_nxt   = 1'b1;
+      end else begin
+        dec_flit.kind = FK_CONTROL;
+        reserve_nxt   = (ctrl_index_r != 2'(CTRL_FLITS - 1));
+      end
+    end else if (i_rp_valid) begin
+      if (!i_rp_ll && i_ll_valid && !reserved_r) begin
+        dec_flit.kind = FK_LL_ONLY;
+        reserve_nxt   = 1'b1;
+      end else begin
+        dec_flit.kind = FK_REPLAY;
+        dec_flit.seq  = i_rp_seq;
+      end
+    end else begin
+      dec_flit.kind = FK_NEW;
+    end
+    take_ll = i_ll_valid && (dec_flit.kind == FK_NEW || dec_flit.kind == FK_LL_ONLY ||
+                             (dec_flit.kind == FK_REPLAY && i_rp_ll));
+    dec_flit.ll = take_ll;
+    dec_flit.payload = (dec_flit.kind == FK_NEW) && payload;
+    if (dec_flit.payload) dec_flit.seq = i_next_seq;
+  end
+
+  assign o_ll_take = dec && take_ll;
+  assign o_ll_block = dec ? reserve_nxt : (up_r && reserved_r);
+  assign o_rp_take = dec && (dec_flit.kind == FK_REPLAY);
+  assign o_new_valid = dec && dec_flit.payload;
+  assign o_new_end = dec_flit.pack_end;
+  assign o_new_ll = take_ll;
+
+  // PLAN STAGE
+  logic p_valid;
+  logic [BEAT_IDX_W-1:0] p_beat;
+  flit_t p_flit;
+  logic step2;
+
+  assign step2  = (cur_flit_r.mode.width == WIDTH_X8);
+  assign p_flit = dec ? dec_flit : cur_flit_r;
+  always_comb begin
+    if (dec) begin
+      p_valid = 1'b1;
+      p_beat  = 2'd0;
+    end else if (slot_on_r) begin
+      p_valid = step2 ? !phase_r[0] : (phase_r < 3'd4);
+      p_beat  = step2 ? phase_r[2:1] : phase_r[1:0];
+    end else begin
+      p_valid = 1'b0;
+      p_beat  = 2'd0;
+    end
+  end
+
+  kd_plan_beat_t plan_r;
+  logic plan_go;
+
+  assign plan_go = p_valid && (p_flit.kind == FK_NEW);
+
+  kd_pack_plan u_plan (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init             (i_init),
+      .o_plan_msg         (o_plan_msg),
+      .i_desc0            (i_desc0),
+      .i_desc1            (i_desc1),
+      .i_peer_credit_valid(i_peer_credit_valid),
+      .i_peer_credit_class(i_peer_credit_class),
+      .i_peer_credit_count(i_peer_credit_count),
+      .i_wrr_weights      (i_wrr_weights),
+      .i_go               (plan_go),
+      .i_beat             (p_beat),
+      .i_beat0_ll         (take_ll),
+      .i_payload_ok       (!i_hold_new),
+      .i_pack_end         (p_flit.pack_end),
+      .o_payload          (payload),
+      .o_plan             (plan_r),
+      .o_take             (o_take)
+  );
+
+  assign o_rp_rd_en   = p_valid && (p_flit.kind == FK_REPLAY);
+  assign o_rp_rd_seq  = p_flit.seq;
+  assign o_rp_rd_beat = p_beat;
+
+  // SLOT ENGINE STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_on_r   <= 1'b0;
+      phase_r     <= '0;
+      slot_last_r <= '0;
+      up_r        <= 1'b0;
+      tx_mode_r   <= '0;
+      cur_flit_r  <= '0;
+      reserved_r  <= 1'b0;
+    end else begin
+      if (dec) begin
+        slot_on_r   <= 1'b1;
+        phase_r     <= 3'd1;
+        slot_last_r <= (mode_now.width == WIDTH_X8) ? 3'd7 : 3'd3;
+        up_r        <= 1'b1;
+        tx_mode_r   <= mode_now;
+        cur_flit_r  <= dec_flit;
+        reserved_r  <= reserve_nxt;
+      end else if (slot_on_r) begin
+        phase_r <= phase_r + 3'd1;
+        if (phase_r == slot_last_r) slot_on_r <= 1'b0;
+      end
+      if (!slot_on_r && !dec && !i_tx_en) begin
+        up_r <= 1'b0;
+        reserved_r <= 1'b0;
+      end
+      if (i_abort) begin
+        cur_flit_r.cut <= 1'b1;
+        reserved_r <= 1'b0;
+      end
+    end
+  end
+
+  // SWITCH STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_state_r   <= SW_IDLE;
+      sw_target_r  <= '0;
+      sw_seq_r     <= '0;
+      ctrl_index_r <= '0;
+      sw_count_r   <= '0;
+      o_sw_done    <= 1'b0;
+    end else begin
+      o_sw_done <= 1'b0;
+      case (sw_state_r)
+        SW_IDLE: begin
+          if (i_sw_req && up_r) begin
+            sw_target_r  <= i_sw_mode;
+            sw_seq_r     <= i_next_seq - kd_seq_t'(1);
+            ctrl_index_r <= '0;
+            if (bulk_end_word(i_sw_mode.fec) < bulk_end_word(tx_mode_r.fec)) sw_state_r <= SW_WAIT;
+            else sw_state_r <= SW_CTRL;
+          end
+        end
+        SW_WAIT: begin
+          if (big_acked) sw_state_r <= SW_CTRL;
+        end
+        SW_CTRL: begin
+          if (dec && dec_flit.kind == FK_CONTROL) begin
+            ctrl_index_r <= ctrl_index_r + 2'd1;
+            if (ctrl_index_r == 2'(CTRL_FLITS - 1)) begin
+              sw_state_r <= SW_COUNT;
+              sw_count_r <= 5'(SWITCH_SLOTS - CTRL_FLITS);
+            end
+          end
+        end
+        default: begin
+          if (dec) begin
+            if (switch_now) begin
+              sw_state_r <= SW_IDLE;
+              o_sw_done  <= 1'b1;
+            end else begin
+              sw_count_r <= sw_count_r - 5'd1;
+            end
+          end
+        end
+      endcase
+      if (i_abort || i_init) sw_state_r <= SW_IDLE;
+    end
+  end
+
+  assign o_tx_mode = tx_mode_r;
+
+  // LL CAPTURE
+  logic [LL_W-1:0] ll_data_r;
+  logic [LL_TAG_W-1:0] ll_tag_r;
+  logic [LL_LEN_W-1:0] ll_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (o_ll_take) begin
+      ll_data_r <= i_ll_data;
+      ll_tag_r  <= i_ll_tag;
+      ll_len_r  <= i_ll_len;
+    end
+  end
+
+  // ASSEMBLY STAGE
+  logic a_valid_r;
+  logic [BEAT_IDX_W-1:0] a_beat_r;
+  flit_t a_flit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+      a_beat_r  <= '0;
+      a_flit_r  <= '0;
+    end else begin
+      a_valid_r <= p_valid;
+      a_beat_r  <= p_beat;
+      a_flit_r  <= p_flit;
+      if (i_abort) a_flit_r.cut <= 1'b1;
+    end
+  end
+
+  // Header word
+  logic [2:0] credit_class;
+  logic [CREDIT_W-1:0] credit_count;
+  logic header_out;
+  kd_hdr_t header;
+
+  assign header_out = a_valid_r && (a_beat_r == 2'd0) && !a_flit_r.cut;
+
+  kd_credit_report u_credit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init       (i_init),
+      .i_freed_count(i_freed_count),
+      .i_report     (header_out),
+      .o_class      (credit_class),
+      .o_count      (credit_count)
+  );
+
+  always_comb begin
+    header = '0;
+    case (a_flit_r.kind)
+      FK_NEW: header.ftype = a_flit_r.payload ? FT_PAYLOAD : FT_IDLE;
+      FK_CONTROL: header.ftype = FT_CONTROL;
+      FK_REPLAY: header.ftype = FT_PAYLOAD;
+      default: header.ftype = FT_IDLE;
+    endcase
+    header.ll = a_flit_r.ll;
+    header.seq = (header.ftype == FT_PAYLOAD) ? a_flit_r.seq : '0;
+    header.ack = i_local_ack_valid ? i_local_ack : NO_ACK;
+    header.nak = i_nak_pending;
+    header.credit_class = credit_class;
+    header.credit_count = credit_count;
+  end
+
+  assign o_nak_sent = header_out && i_nak_pending;
+
+  function automatic kd_word_t null_word(input logic [WORD_IDX_W-1:0] words);
+    kd_seg_hdr_t h;
+    h = '0;
+    h.kind = SK_NULL;
+    h.length = 8'(words);
+    return kd_word_t'(h);
+  endfunction
+
+  // Bulk words from the plan
+  typedef logic [BEAT_WORDS-1:0][31:0] words_t;
+
+  words_t bulk_words;
+  words_t cont_src;
+  words_t seg1_src;
+  words_t seg2_src;
+
+  assign cont_src = i_win[plan_r.cont_cls].data;
+  assign seg1_src = i_win[plan_r.seg1.cls].data;
+  assign seg2_src = i_win[plan_r.seg2.cls].data;
+
+  always_comb begin
+    bulk_words = '0;
+    for (int i = 0; i < BEAT_WORDS; i++) begin
+      if (5'(i) >= 5'(plan_r.first) && 5'(i) < 5'(plan_r.first) + plan_r.cont_words) begin
+        bulk_words[i] = cont_src[4'(i-32'(plan_r.first))];
+      end
+      if (plan_r.seg1.valid) begin
+        if (4'(i) == plan_r.seg1.pos) begin
+          bulk_words[i] = kd_word_t'(plan_r.seg1.hdr);
+        end else if (!plan_r.seg1.is_null && 5'(i) > 5'(plan_r.seg1.pos) &&
+                     5'(i) <= 5'(plan_r.seg1.pos) + plan_r.seg1.words) begin
+          bulk_words[i] = seg1_src[4'(i-32'(plan_r.seg1.pos)-1+32'(plan_r.seg1.base))];
+        end
+      end
+      if (plan_r.seg2.valid) begin
+        if (4'(i) == plan_r.seg2.pos) begin
+          bulk_words[i] = kd_word_t'(plan_r.seg2.hdr);
+        end else if (!plan_r.seg2.is_null && 5'(i) > 5'(plan_r.seg2.pos) &&
+                     5'(i) <= 5'(plan_r.seg2.pos) + plan_r.seg2.words) begin
+          bulk_words[i] = seg2_src[4'(i-32'(plan_r.seg2.pos)-1+32'(plan_r.seg2.base))];
+        end
+      end
+    end
+  end
+
+  // Beat assembly
+  words_t beat_words;
+  words_t ll_words;
+  words_t stored_words;
+  kd_ll_desc_t ll_desc;
+  kd_ctrl_word_t ctrl_word;
+  kd_seg_hdr_t ctrl_hdr;
+  logic [WORD_IDX_W-1:0] flit_base;
+  logic [WORD_IDX_W-1:0] fill_end;  // last word with content before the end pad
+
+  assign flit_base = {a_beat_r, 4'd0};
+  assign stored_words = i_rp_data;
+
+  always_comb begin
+    ll_desc = '0;
+    ll_desc.tag = ll_tag_r;
+    ll_desc.length = ll_len_r;
+    ll_words = '0;
+    ll_words[1] = kd_word_t'(ll_desc);
+    for (int j = 2; j < BEAT_WORDS; j++) ll_words[j] = ll_data_r[32*(j-2)+:32];
+  end
+
+  always_comb begin
+    ctrl_word = '0;
+    ctrl_word.mode = a_flit_r.ctrl_mode;
+    ctrl_word.index = a_flit_r.ctrl_index;
+    ctrl_word.slots_left = 8'(SWITCH_SLOTS) - 8'(a_flit_r.ctrl_index);
+    ctrl_hdr = '0;
+    ctrl_hdr.kind = SK_CONTROL;
+    ctrl_hdr.length = 8'd4;
+  end
+
+  always_comb begin
+    beat_words = '0;
+    fill_end   = a_flit_r.bulk_end;
+    case (a_flit_r.kind)
+      FK_NEW: begin
+        if (a_flit_r.payload) begin
+          beat_words = bulk_words;
+          fill_end   = a_flit_r.pack_end;
+        end
+        if (a_beat_r == 2'd0) begin
+          if (a_flit_r.ll) beat_words = ll_words;
+          else if (!a_flit_r.payload) beat_words[1] = null_word(a_flit_r.bulk_end - 6'd1);
+        end
+        if (a_beat_r == 2'd1 && a_flit_r.ll && !a_flit_r.payload) begin
+          beat_words[0] = null_word(a_flit_r.bulk_end - 6'd16);
+        end
+      end
+      FK_LL_ONLY: begin
+        if (a_beat_r == 2'd0) beat_words = ll_words;
+        if (a_beat_r == 2'd1) beat_words[0] = null_word(a_flit_r.bulk_end - 6'd16);
+      end
+      FK_CONTROL: begin
+        if (a_beat_r == 2'd0) begin
+          beat_words[1] = kd_word_t'(ctrl_hdr);
+          beat_words[2] = kd_word_t'(ctrl_word);
+          beat_words[3] = null_word(a_flit_r.bulk_end - 6'd3);
+        end
+      end
+      FK_REPLAY: begin
+        fill_end = a_flit_r.rp_end;
+        for (int i = 0; i < BEAT_WORDS; i++) begin
+          if (flit_base + 6'(i) <= a_flit_r.rp_end) beat_words[i] = stored_words[i];
+        end
+        if (a_beat_r == 2'd0 && a_flit_r.rp_ll) begin
+          if (a_flit_r.ll) beat_words = ll_words;
+          else begin
+            beat_words = '0;
+            beat_words[1] = null_word(6'd14);
+          end
+        end
+      end
+      default: beat_words = '0;
+    endcase
+
+    // pad from the packed or stored end to the bulk end
+    if (fill_end < a_flit_r.bulk_end && (fill_end + 6'd1) >> 4 == 6'(a_beat_r)) begin
+      beat_words[4'(fill_end+6'd1-flit_base)] = null_word(a_flit_r.bulk_end - fill_end - 6'd1);
+    end
+    if (a_beat_r == 2'd0) beat_words[0] = kd_word_t'(header);
+  end
+
+  // OUTPUT STAGE
+  logic o_valid_r;
+  logic o_cut_r;
+  logic o_store_r;
+  kd_seq_t o_seq_r;
+  kd_mode_t o_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_valid_r  <= 1'b0;
+      o_cut_r    <= 1'b0;
+      o_store_r  <= 1'b0;
+      o_seq_r    <= '0;
+      o_mode_r   <= '0;
+      o_beat_idx <= '0;
+    end else begin
+      o_valid_r  <= a_valid_r;
+      o_cut_r    <= a_flit_r.cut || i_abort;
+      o_store_r  <= a_valid_r && (a_flit_r.kind == FK_NEW) && a_flit_r.payload;
+      o_seq_r    <= a_flit_r.seq;
+      o_mode_r   <= a_flit_r.mode;
+      o_beat_idx <= a_beat_r;
+      if (i_abort) o_cut_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_beat <= beat_words;
+  end
+
+  assign o_beat_valid = o_valid_r && !o_cut_r;
+  assign o_fec = o_mode_r.fec;
+  assign o_width = o_mode_r.width;
+
+  // STORE PAYLOAD FLITS
+  // A payload flit cut by an abort is still stored whole, because its bulk has left the queues.
+  assign o_st_valid = o_store_r;
+  assign o_st_seq = o_seq_r;
+  assign o_st_idx = o_beat_idx;
+  assign o_st_data = o_beat;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ll_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ll_take |-> i_ll_valid);
+  a_replay_fits_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_valid_r && a_flit_r.kind == FK_REPLAY |-> a_flit_r.rp_end <= a_flit_r.bulk_end);
+  a_pack_fits_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_valid_r |-> a_flit_r.pack_end <= a_flit_r.bulk_end);
+  a_no_payload_on_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_valid |-> !i_hold_new);
+  a_reserved_slot_not_inserted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec && reserved_r |-> dec_flit.kind != FK_LL_ONLY);
+  a_beat_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid_r && o_mode_r.width == WIDTH_X8 |=> !o_valid_r);
+  a_plan_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      plan_r.valid |-> a_valid_r && plan_r.beat == a_beat_r && a_flit_r.kind == FK_NEW);
+  a_switch_req_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_req |-> sw_state_r == SW_IDLE);
+`endif
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/link_tx/kd_ltx_pkg.sv
+rtl/link_tx/kd_tx_msgq.sv
+rtl/link_tx/kd_credit_report.sv
+rtl/link_tx/kd_pack_plan.sv
+rtl/link_tx/kd_flit_packer.sv
+rtl/link_tx/kd_retry.sv
+rtl/link_tx/kd_link_tx.sv
