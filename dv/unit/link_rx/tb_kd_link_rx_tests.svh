@@ -1,0 +1,346 @@
+// Scenarios of the receive link testbench, included in tb_kd_link_rx.
+
+// Error with a chosen value that the decoder corrects, or reports as it chooses
+function automatic void hit(flit_c f, int mode, int pos, byte unsigned value);
+  f.err_mode = mode;
+  f.add_error(pos, value);
+  if (mode == ERR_CORR) begin
+    f.fix_pos.push_back(pos);
+    f.fix_val.push_back(value);
+  end
+endfunction
+
+function automatic flit_c with_errors(flit_c f, int mode, int positions[$]);
+  f.corrupt(mode, positions);
+  return f;
+endfunction
+
+// Payload flit with its sequence number, from the packer
+function automatic flit_c next_payload(int fec, bit with_ll, int seq);
+  flit_c f = packed_flit(fec, with_ll, seq);
+  if (f.ftype != FT_PAYLOAD) $fatal(1, "packer found nothing to send for sequence %0d", seq);
+  return f;
+endfunction
+
+// ACCEPTANCE, HEADERS AND SEGMENT WALK
+task automatic run_unpack();
+  flit_c s0;
+  flit_c s1;
+  flit_c s2;
+  flit_c f;
+  flit_c p[16];
+  kd_mode_t mode;
+  int seq;
+
+  // Class 2 ends a message in beat 1 with a fill and a spill, then a one-word
+  // message follows: three lines of one class from one beat.
+  s0 = new();
+  s0.fec = 0;
+  s0.ftype = FT_PAYLOAD;
+  s0.seq = 0;
+  s0.segs.push_back(bulk_seg(2, 1, 1, 21, 2));
+  s0.segs.push_back(bulk_seg(2, 1, 1, 1, 0));
+  s0.segs.push_back(null_seg(6));
+  s0.segs.push_back(bulk_seg(4, 1, 0, 16, 3));
+  s0.segs.push_back(bulk_seg(5, 1, 1, 2, 1));
+  s0.segs.push_back(null_seg(10));
+
+  // Sent at 16 parity with two headers in beat 3; its replay at 8 parity adds
+  // a pad header there, three in one beat.
+  s1 = new();
+  s1.fec = 2;
+  s1.ftype = FT_PAYLOAD;
+  s1.seq = 1;
+  s1.segs.push_back(bulk_seg(4, 0, 1, 20, 1));
+  s1.segs.push_back(bulk_seg(6, 1, 1, 26, 3));
+  s1.segs.push_back(bulk_seg(7, 1, 1, 2, 0));
+  s1.segs.push_back(bulk_seg(3, 1, 1, 2, 2));
+
+  // LL in beat 0, bulk from word 16
+  s2 = new();
+  s2.fec = 1;
+  s2.ftype = FT_PAYLOAD;
+  s2.seq = 2;
+  s2.set_ll(77, 56);
+  s2.segs.push_back(bulk_seg(0, 1, 1, 40, 3));
+  s2.segs.push_back(null_seg(1));
+
+  send(clone(s0));
+  send(with_errors(clone(s1), ERR_MISS, '{100}));  // NAK 1
+  send(clone(s2));  // gap
+  send(replay_of(s1, 1, 0));  // expected again
+  send(clone(s2));
+  send(clone(s2));  // duplicate
+  send(idle_flit(0, 0));
+  mode = '{width: WIDTH_X16, fec: FEC_P8};
+  send(control_flit(0, mode, 0, 24));
+  drain(2000);
+
+  // Packed payload flits 3 to 12
+  for (int k = 3; k <= 12; k++) p[k] = next_payload(k % 3, 0, k);
+  send(clone(p[3]));
+  send(clone(p[4]));
+  send(clone(p[4]));  // duplicate
+  send(clone(p[6]));  // gap: NAK 2
+  send(clone(p[7]));  // gap, same episode
+  send(with_errors(clone(p[5]), ERR_MISS, '{70}));  // CRC fail, same episode
+  send(clone(p[5]));  // expected: episode ends
+  send(clone(p[6]));
+  f = clone(p[7]);
+  hit(f, ERR_MISS, 2, 8'h5a);  // header hit: its ack and credit must be dropped; NAK 3
+  send(f);
+  send(idle_flit(1, 0));
+  send(clone(p[7]));
+  mode = '{width: WIDTH_X8, fec: FEC_P16};
+  send(with_errors(control_flit(1, mode, 1, 23), ERR_MISS, '{9}));  // NAK 4
+  send(control_flit(2, mode, 2, 22));
+  send(clone(p[8]));
+  send(with_errors(clone(p[9]), ERR_UNCORR, '{3, 90}));  // NAK 5
+  send(with_errors(clone(p[9]), ERR_CORR, '{1, 130, 250}));
+  f = clone(p[10]);
+  f.corrupt(ERR_CORR, '{crc_span(f.fec), crc_span(f.fec) + 3});  // CRC word itself corrected
+  f.status_delay = 30;  // slow status: the next statuses overtake it
+  send(f);
+  f = clone(p[11]);
+  f.x8 = 1;
+  send(f);
+  f = clone(p[12]);
+  f.x8 = 1;
+  f.beat_delay = 0;
+  send(f);
+  drain(3000);
+
+  // Short messages at full rate, every mode
+  packer.short_pct = 90;
+  seq = 13;
+  for (int k = 0; k < 120; k++) begin
+    f = packed_flit(k % 3, $urandom_range(0, 3) == 0, seq);
+    if (f.ftype == FT_PAYLOAD) seq++;
+    f.x8 = (k >= 60 && k < 80);
+    send(f);
+  end
+  drain(20000);
+
+  // Up to the sequence wrap, then a gap and a duplicate across it
+  packer.short_pct = 40;
+  while (seq < 1020) begin
+    f = packed_flit($urandom_range(0, 2), 0, seq);
+    if (f.ftype == FT_PAYLOAD) seq++;
+    send(f);
+  end
+  for (int k = 0; k < 6; k++) begin
+    do begin
+      f = packed_flit(1, 0, (1020 + k) % 1024);
+      if (f.ftype != FT_PAYLOAD) send(f);
+    end while (f.ftype != FT_PAYLOAD);
+    p[k] = f;
+  end
+  send(clone(p[0]));  // 1020
+  send(clone(p[1]));  // 1021
+  send(clone(p[4]));  // 0: gap across the wrap, NAK 6
+  send(clone(p[2]));  // 1022
+  send(clone(p[1]));  // 1021: duplicate
+  send(clone(p[3]));  // 1023
+  send(clone(p[3]));  // 1023: duplicate
+  send(clone(p[4]));  // 0
+  send(clone(p[5]));  // 1
+  drain(20000);
+endtask
+
+// LL VERDICTS AND FINAL COPIES
+task automatic run_ll();
+  flit_c f;
+  flit_c p;
+  int seq = 0;
+  fc_ready_pct = 100;
+
+  send(idle_flit(1, 1));  // commit
+  p = next_payload(1, 1, seq++);
+  send(with_errors(clone(p), ERR_CORR, '{100, 201}));  // corrected outside beat 0: commit
+  send(with_errors(idle_flit(2, 1), ERR_CORR, '{28}));  // LL data corrected: poison and final copy
+  send(with_errors(idle_flit(2, 1), ERR_CORR, '{4}));  // tag corrected: raw tag in the verdict
+  send(with_errors(idle_flit(2, 1), ERR_CORR, '{5, 40, 63}));  // length corrected
+  send(with_errors(idle_flit(1, 1), ERR_UNCORR, '{10, 11, 12}));  // bad
+  p = next_payload(1, 1, seq++);
+  send(with_errors(clone(p), ERR_MISS, '{10}));  // CRC fail: bad, and a NAK
+  send(replay_of(p, 1, 1));
+
+  f = idle_flit(1, 1);
+  hit(f, ERR_CORR, 0, 8'h04);  // LL bit cleared: hidden message
+  send(f);
+  f = idle_flit(1, 0);
+  hit(f, ERR_CORR, 0, 8'h04);  // LL bit set: spurious copy, poison only
+  send(f);
+  f = idle_flit(1, 0);
+  hit(f, ERR_UNCORR, 0, 8'h04);  // spurious and uncorrectable
+  send(f);
+  f = idle_flit(2, 1);
+  hit(f, ERR_CORR, 0, 8'h02);  // type read as control: not emitted, hidden
+  send(f);
+  f = idle_flit(2, 1);
+  hit(f, ERR_MISCORR, 30, 8'h11);  // wrong correction in beat 0
+  f.fix_pos.push_back(30);
+  f.fix_val.push_back(8'h10);
+  send(f);
+
+  // A slow status overtaken by four fast ones
+  f = with_errors(idle_flit(2, 1), ERR_CORR, '{150, 151, 152, 153, 154, 155});
+  f.status_delay = 30;
+  send(f);
+  for (int k = 0; k < 4; k++) send(idle_flit(2, 1));
+  f = with_errors(idle_flit(2, 1), ERR_CORR, '{9});
+  f.status_delay = 24;
+  send(f);
+  send(with_errors(idle_flit(2, 1), ERR_CORR, '{20}));
+  drain(3000);
+
+  // Random LL traffic with errors and held final copies
+  fc_ready_pct = 70;
+  for (int k = 0; k < 300; k++) begin
+    int r = $urandom_range(0, 99);
+    int fec = $urandom_range(1, 2);
+    f = idle_flit(fec, $urandom_range(0, 3) != 0);
+    if (r < 20) f.corrupt_random(ERR_CORR, $urandom_range(1, 6));
+    else if (r < 25) f.corrupt_random(ERR_UNCORR, $urandom_range(1, 6));
+    else if (r < 28) f.corrupt_random(ERR_MISS, 1);
+    else if (r < 30) f.corrupt_random(ERR_MISCORR, 1);
+    else if (r < 34) hit(f, ERR_CORR, 0, 8'h04);
+    f.status_delay = ($urandom_range(0, 4) == 0) ? $urandom_range(12, 30) : $urandom_range(1, 6);
+    f.beat_delay   = $urandom_range(0, 2);
+    send(f);
+  end
+  drain(20000);
+endtask
+
+// RANDOM TRAFFIC WITH REPLAY, INIT AND RESET
+task automatic run_random();
+  localparam int FLITS = 3000;
+  flit_c stored[int];
+  flit_c f;
+  int next_seq = 0;
+  int replay_ptr = 0;
+  int replay_end = 0;
+  int replay_at = -1;
+  int naks_handled = 0;
+  int last_ack = -1;
+  int idle_since_progress = 0;
+  int fec = 0;
+  bit did_init = 0;
+
+  for (int i = 0; i < FLITS; i++) begin
+    int acked;
+    int unacked;
+    int r;
+
+    if (i % 150 == 0) fec = $urandom_range(0, 2);
+    ready_pct = (i >= 500 && i < 800) ? 12 : 80;
+
+    // Reset in mid-traffic
+    if (i == 2200) begin
+      do_reset(5);
+      resets_done++;
+      crc_fail_seen = 0;
+      uncorr_seen = 0;
+      corr_symbols_seen = 0;
+      poison_seen = 0;
+      naks_sent = 0;
+      model.crc_fails = 0;
+      model.uncorrs = 0;
+      model.corr_symbols = 0;
+      model.poisons = 0;
+      model.naks = 0;
+      stored.delete();
+      next_seq = 0;
+      replay_ptr = 0;
+      replay_end = 0;
+      replay_at = -1;
+      last_ack = -1;
+      naks_handled = 0;
+    end
+
+    // Acks, NAKs and the replay timer
+    acked   = o_local_ack_valid ? int'(o_local_ack) : -1;
+    unacked = (next_seq - (acked + 1) + 1024) % 1024;
+
+    // Link-down and init once every placed message has been delivered
+    if (i >= 1100 && !did_init) begin
+      packer.no_new = 1;
+      if (!packer.busy() && unacked == 0 && replay_ptr == replay_end) begin
+        drain(20000);
+        i_init <= 1'b1;
+        @(posedge i_clk);
+        i_init <= 1'b0;
+        @(posedge i_clk);
+        model.init();
+        packer.no_new = 0;
+        foreach (consumed[c]) begin
+          consumed[c] = 0;
+          packer.placed_lines[c] = 0;
+        end
+        stored.delete();
+        next_seq = 0;
+        replay_ptr = 0;
+        replay_end = 0;
+        replay_at = -1;
+        last_ack = -1;
+        acked = -1;
+        unacked = 0;
+        did_init = 1;
+        inits_done++;
+      end
+    end
+
+    if (acked != last_ack) begin
+      last_ack = acked;
+      idle_since_progress = 0;
+    end else idle_since_progress++;
+    if (naks_sent != naks_handled) begin
+      naks_handled = naks_sent;
+      replay_at = i + $urandom_range(2, 6);
+    end
+    if (replay_at < 0 && replay_ptr == replay_end && unacked > 0 && idle_since_progress > 40) begin
+      replay_at = i;
+      idle_since_progress = 0;
+    end
+    if (replay_at == i) begin
+      replay_ptr = (acked + 1) % 1024;
+      replay_end = next_seq;
+      replay_at  = -1;
+    end
+
+    // Next flit
+    if (replay_ptr != replay_end) begin
+      f = replay_of(stored[replay_ptr], fec, $urandom_range(0, 1));
+      replay_ptr = (replay_ptr + 1) % 1024;
+    end else if ($urandom_range(0, 99) < 2) begin
+      kd_mode_t mode;
+      mode = '{width: kd_width_e'($urandom_range(0, 1)), fec: kd_fec_e'($urandom_range(0, 2))};
+      f = control_flit(fec, mode, $urandom_range(0, 3), $urandom_range(21, 24));
+    end else if (unacked < REPLAY_FLITS) begin
+      f = packed_flit(fec, $urandom_range(0, 2) == 0, next_seq);
+      if (f.ftype == FT_PAYLOAD) begin
+        stored[next_seq] = f;
+        next_seq = (next_seq + 1) % 1024;
+      end
+    end else begin
+      f = idle_flit(fec, $urandom_range(0, 2) == 0);
+    end
+
+    // Errors and decoder timing
+    r = $urandom_range(0, 999);
+    if (f.fec == 0) begin
+      if (r < 25) f.corrupt_random(ERR_MISS, 1);
+    end else begin
+      if (r < 120) f.corrupt_random(ERR_CORR, $urandom_range(1, 8));
+      else if (r < 140) f.corrupt_random(ERR_UNCORR, $urandom_range(1, 8));
+      else if (r < 155) f.corrupt_random(ERR_MISS, 1);
+      else if (r < 165) f.corrupt_random(ERR_MISCORR, 1);
+    end
+    f.cut = ($urandom_range(0, 199) == 0);
+    f.status_delay = ($urandom_range(0, 4) == 0) ? $urandom_range(10, 30) : $urandom_range(1, 6);
+    f.beat_delay = $urandom_range(0, 2);
+    f.x8 = (i >= 1300 && i < 1600);
+    send(f);
+  end
+  drain(40000);
+endtask

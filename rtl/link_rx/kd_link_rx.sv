@@ -1,0 +1,224 @@
+// Receive link layer: CRC join, LL verdicts, in-order unpacking and class buffers.
+module kd_link_rx
+  import kd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // The lane layer gates raw beats with the receive enable, and the decoder
+    // cuts aborted flits, so neither changes anything here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_rx_en,
+    input logic i_init,
+    input logic i_abort,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // raw beats from the lane layer
+    input logic                      i_raw_valid,
+    input kd_beat_t                  i_raw_beat,
+    input logic     [BEAT_IDX_W-1:0] i_raw_idx,
+    input kd_fec_e                   i_raw_fec,
+
+    // decoder outputs
+    input logic                            i_dec_status_valid,
+    input kd_dec_status_t                  i_dec_status,
+    input logic                            i_dec_beat_valid,
+    input kd_beat_t                        i_dec_beat,
+    input logic           [BEAT_IDX_W-1:0] i_dec_beat_idx,
+    input logic           [ RX_SLOT_W-1:0] i_dec_beat_slot,
+
+    // to the transmitter
+    output logic                                    o_peer_ack_valid,
+    output logic    [      ACK_W-1:0]               o_peer_ack,
+    output logic                                    o_peer_nak,
+    output logic                                    o_peer_credit_valid,
+    output logic    [            2:0]               o_peer_credit_class,
+    output logic    [   CREDIT_W-1:0]               o_peer_credit_count,
+    output kd_seq_t                                 o_local_ack,
+    output logic                                    o_local_ack_valid,
+    output logic                                    o_nak_pending,
+    input  logic                                    i_nak_sent,
+    output logic    [NUM_CLASSES-1:0][CREDIT_W-1:0] o_freed_count,
+
+    // LL verdicts and final copies
+    output logic                          o_vd_valid,
+    output logic           [LL_IDX_W-1:0] o_vd_index,
+    output logic           [LL_TAG_W-1:0] o_vd_tag,
+    output kd_llv_reason_e                o_vd_reason,
+    output logic                          o_fc_valid,
+    input  logic                          i_fc_ready,
+    output logic                          o_fc_hidden,
+    output logic           [LL_IDX_W-1:0] o_fc_index,
+    output logic           [LL_TAG_W-1:0] o_fc_tag,
+    output logic           [LL_LEN_W-1:0] o_fc_len,
+    output logic           [    LL_W-1:0] o_fc_data,
+
+    // receive mode switch
+    output logic           o_rx_sw_valid,
+    output kd_mode_t       o_rx_sw_mode,
+    output logic     [7:0] o_rx_sw_flit_num,
+
+    // class line streams to the bridges
+    output logic     [NUM_CLASSES-1:0] o_cls_valid,
+    input  logic     [NUM_CLASSES-1:0] i_cls_ready,
+    output kd_line_t [NUM_CLASSES-1:0] o_cls_line,
+
+    // events
+    output logic       o_evt_crc_fail,
+    output logic       o_evt_uncorr,
+    output logic [4:0] o_evt_corr_symbols,
+    output logic       o_evt_ll_poison
+);
+
+  localparam int unsigned RX_SLOTS = 1 << RX_SLOT_W;
+
+  // RAW CRC
+  logic crc_valid;
+  logic [31:0] crc_calc;
+  logic [31:0] crc_rcvd;
+  // verilator lint_off UNUSEDSIGNAL
+  // The flit mode comes with the decoder status
+  kd_fec_e crc_fec;
+  // verilator lint_on UNUSEDSIGNAL
+
+  kd_crc_rx u_crc_rx (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_raw_valid),
+      .i_beat    (i_raw_beat),
+      .i_beat_idx(i_raw_idx),
+      .i_fec     (i_raw_fec),
+      .o_valid   (crc_valid),
+      .o_crc_calc(crc_calc),
+      .o_crc_rcvd(crc_rcvd),
+      .o_fec     (crc_fec)
+  );
+
+  // CRC CORRECTION TERM
+  logic fix_valid;
+  logic [31:0] fix_delta;
+  logic [RX_SLOT_W-1:0] fix_slot;
+
+  kd_crc_fix u_crc_fix (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_dec_status_valid),
+      .i_status(i_dec_status),
+      .o_valid (fix_valid),
+      .o_delta (fix_delta),
+      .o_slot  (fix_slot)
+  );
+
+  // JOIN AND LL VERDICTS
+  logic [RX_SLOTS-1:0] slot_known;
+  kd_fec_e [RX_SLOTS-1:0] slot_fec;
+  logic [RX_SLOTS-1:0][7:0] slot_flit_num;
+  logic [RX_SLOTS-1:0] slot_done;
+  logic [RX_SLOTS-1:0] slot_pass;
+
+  kd_ll_join u_join (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_raw_valid       (i_raw_valid),
+      .i_raw_idx         (i_raw_idx),
+      .i_crc_valid       (crc_valid),
+      .i_crc_calc        (crc_calc),
+      .i_crc_rcvd        (crc_rcvd),
+      .i_status_valid    (i_dec_status_valid),
+      .i_status          (i_dec_status),
+      .i_fix_valid       (fix_valid),
+      .i_fix_delta       (fix_delta),
+      .i_fix_slot        (fix_slot),
+      .i_beat_valid      (i_dec_beat_valid),
+      .i_beat            (i_dec_beat),
+      .i_beat_idx        (i_dec_beat_idx),
+      .i_beat_slot       (i_dec_beat_slot),
+      .o_slot_known      (slot_known),
+      .o_slot_fec        (slot_fec),
+      .o_slot_flit_num   (slot_flit_num),
+      .o_slot_done       (slot_done),
+      .o_slot_pass       (slot_pass),
+      .o_vd_valid        (o_vd_valid),
+      .o_vd_index        (o_vd_index),
+      .o_vd_tag          (o_vd_tag),
+      .o_vd_reason       (o_vd_reason),
+      .o_fc_valid        (o_fc_valid),
+      .i_fc_ready        (i_fc_ready),
+      .o_fc_hidden       (o_fc_hidden),
+      .o_fc_index        (o_fc_index),
+      .o_fc_tag          (o_fc_tag),
+      .o_fc_len          (o_fc_len),
+      .o_fc_data         (o_fc_data),
+      .o_evt_crc_fail    (o_evt_crc_fail),
+      .o_evt_uncorr      (o_evt_uncorr),
+      .o_evt_corr_symbols(o_evt_corr_symbols),
+      .o_evt_ll_poison   (o_evt_ll_poison)
+  );
+
+  // IN-ORDER UNPACK
+  kd_frag_t [FRAGS_PER_BEAT-1:0] frag;
+  logic [FRAGS_PER_BEAT-1:0][3:0] frag_offset;
+  kd_beat_t [FRAGS_PER_BEAT-1:0] frag_data;
+
+  kd_rx_unpack u_unpack (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init             (i_init),
+      .i_beat_valid       (i_dec_beat_valid),
+      .i_beat             (i_dec_beat),
+      .i_beat_idx         (i_dec_beat_idx),
+      .i_beat_slot        (i_dec_beat_slot),
+      .i_slot_known       (slot_known),
+      .i_slot_fec         (slot_fec),
+      .i_slot_flit_num    (slot_flit_num),
+      .i_slot_done        (slot_done),
+      .i_slot_pass        (slot_pass),
+      .o_peer_ack_valid   (o_peer_ack_valid),
+      .o_peer_ack         (o_peer_ack),
+      .o_peer_nak         (o_peer_nak),
+      .o_peer_credit_valid(o_peer_credit_valid),
+      .o_peer_credit_class(o_peer_credit_class),
+      .o_peer_credit_count(o_peer_credit_count),
+      .o_local_ack        (o_local_ack),
+      .o_local_ack_valid  (o_local_ack_valid),
+      .o_nak_pending      (o_nak_pending),
+      .i_nak_sent         (i_nak_sent),
+      .o_rx_sw_valid      (o_rx_sw_valid),
+      .o_rx_sw_mode       (o_rx_sw_mode),
+      .o_rx_sw_flit_num   (o_rx_sw_flit_num),
+      .o_frag             (frag),
+      .o_frag_offset      (frag_offset),
+      .o_frag_data        (frag_data)
+  );
+
+  // CLASS BUFFERS
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    localparam kd_class_e CLASS = kd_class_e'(c);
+
+    kd_rx_msgbuf #(
+        .CLASS(CLASS),
+        .DEPTH(32'(class_buf_lines(CLASS)))
+    ) u_msgbuf (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_init       (i_init),
+        .i_frag       (frag),
+        .i_frag_offset(frag_offset),
+        .i_frag_data  (frag_data),
+        .o_line_valid (o_cls_valid[c]),
+        .i_line_ready (i_cls_ready[c]),
+        .o_line       (o_cls_line[c]),
+        .o_freed_count(o_freed_count[c])
+    );
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_fc_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fc_valid && !i_fc_ready) |=> o_fc_valid);
+  a_peer_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_peer_ack_valid == o_peer_credit_valid);
+`endif
+
+endmodule

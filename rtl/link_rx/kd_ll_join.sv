@@ -1,0 +1,316 @@
+// Per-slot join of raw CRC, decoder status and CRC term into flit and LL verdicts.
+module kd_ll_join
+  import kd_pkg::*;
+#(
+    localparam int unsigned RX_SLOTS = 1 << RX_SLOT_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // raw flits and their CRC
+    input logic                  i_raw_valid,
+    input logic [BEAT_IDX_W-1:0] i_raw_idx,
+    input logic                  i_crc_valid,
+    input logic [          31:0] i_crc_calc,
+    input logic [          31:0] i_crc_rcvd,
+
+    // decoder status and CRC correction term
+    input logic                           i_status_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Error list and lane hits feed the CRC term and the lane counters
+    input kd_dec_status_t                 i_status,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                           i_fix_valid,
+    input logic           [         31:0] i_fix_delta,
+    input logic           [RX_SLOT_W-1:0] i_fix_slot,
+
+    // corrected beats
+    input logic                      i_beat_valid,
+    input kd_beat_t                  i_beat,
+    input logic     [BEAT_IDX_W-1:0] i_beat_idx,
+    input logic     [ RX_SLOT_W-1:0] i_beat_slot,
+
+    // per-slot results for the in-order path
+    output logic    [RX_SLOTS-1:0]      o_slot_known,
+    output kd_fec_e [RX_SLOTS-1:0]      o_slot_fec,
+    output logic    [RX_SLOTS-1:0][7:0] o_slot_flit_num,
+    output logic    [RX_SLOTS-1:0]      o_slot_done,
+    output logic    [RX_SLOTS-1:0]      o_slot_pass,
+
+    // LL verdicts and final copies
+    output logic                          o_vd_valid,
+    output logic           [LL_IDX_W-1:0] o_vd_index,
+    output logic           [LL_TAG_W-1:0] o_vd_tag,
+    output kd_llv_reason_e                o_vd_reason,
+    output logic                          o_fc_valid,
+    input  logic                          i_fc_ready,
+    output logic                          o_fc_hidden,
+    output logic           [LL_IDX_W-1:0] o_fc_index,
+    output logic           [LL_TAG_W-1:0] o_fc_tag,
+    output logic           [LL_LEN_W-1:0] o_fc_len,
+    output logic           [    LL_W-1:0] o_fc_data,
+
+    // events
+    output logic       o_evt_crc_fail,
+    output logic       o_evt_uncorr,
+    output logic [4:0] o_evt_corr_symbols,
+    output logic       o_evt_ll_poison
+);
+
+  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
+  localparam int unsigned FC_W = RX_SLOT_W + LL_TAG_W + LL_LEN_W + LL_W;
+  localparam int unsigned FC_DEPTH = 4;
+
+  typedef logic [RX_SLOT_W-1:0] slot_t;
+
+  // SLOT TABLE
+  logic [RX_SLOTS-1:0] crc_seen_r;
+  logic [RX_SLOTS-1:0] status_seen_r;
+  logic [RX_SLOTS-1:0] done_r;
+  logic [RX_SLOTS-1:0] pass_r;
+  logic [RX_SLOTS-1:0] uncorr_r;
+  logic [RX_SLOTS-1:0] touched_r;
+  logic [31:0] crc_diff_r[RX_SLOTS];  // calculated ^ received
+  kd_ll_meta_t ll_r[RX_SLOTS];
+  kd_fec_e fec_r[RX_SLOTS];
+  logic [7:0] flit_num_r[RX_SLOTS];
+
+  slot_t raw_slot_r;
+  slot_t crc_slot_r;
+
+  logic alloc;
+  logic [31:0] crc_diff_in;
+
+  // Join
+  logic fix_crc_here;
+  logic join_valid;
+  slot_t join_slot;
+  logic [31:0] join_crc_diff;
+  logic join_uncorr;
+  logic join_touched;
+  kd_ll_meta_t join_ll;
+  logic join_pass;
+  kd_llv_reason_e join_reason;
+
+  // Event registers
+  logic evt_crc_fail_r;
+  logic evt_uncorr_r;
+  logic [4:0] evt_corr_symbols_r;
+  logic evt_ll_poison_r;
+  logic [1:0] hidden_owed_r;
+  logic [1:0] hidden_owed_nxt;
+  logic vd_poison;
+
+  // Final copy queue
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the type, the LL bit and the descriptor fields matter here
+  kd_hdr_t beat_hdr;
+  kd_ll_desc_t beat_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic fc_push;
+  logic [FC_W-1:0] fc_push_data;
+  logic [FC_W-1:0] fc_head;
+  logic fc_full;
+  logic fc_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(FC_DEPTH+1)-1:0] fc_count;  // occupancy is not needed
+  // verilator lint_on UNUSEDSIGNAL
+  slot_t fc_head_slot;
+  logic fc_head_ready;
+  logic fc_wanted;
+  logic fc_pop;
+  logic fc_hidden_taken;
+
+  // RAW FLIT SLOTS
+  // The decoder gives complete flits consecutive slots, so counting complete raw
+  // flits and CRC results reproduces its slot numbers without a side channel.
+  assign alloc = i_raw_valid && (i_raw_idx == '0);
+  assign crc_diff_in = i_crc_calc ^ i_crc_rcvd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raw_slot_r <= '0;
+      crc_slot_r <= '0;
+    end else begin
+      if (i_raw_valid && (i_raw_idx == LAST_BEAT)) raw_slot_r <= raw_slot_r + 1'b1;
+      if (i_crc_valid) crc_slot_r <= crc_slot_r + 1'b1;
+    end
+  end
+
+  // JOIN
+  // The raw CRC leaves one cycle after the last raw beat and the term at least
+  // two cycles after a status that follows that beat, so the CRC is always
+  // there, at the latest in the same cycle.
+  assign fix_crc_here = crc_seen_r[i_fix_slot] || (i_crc_valid && (crc_slot_r == i_fix_slot));
+  assign join_valid = i_fix_valid;
+  assign join_slot = i_fix_slot;
+  assign join_crc_diff = crc_seen_r[i_fix_slot] ? crc_diff_r[i_fix_slot] : crc_diff_in;
+  assign join_uncorr = uncorr_r[join_slot];
+  assign join_touched = touched_r[join_slot];
+  assign join_ll = ll_r[join_slot];
+
+  // VERDICT
+  assign join_pass = !join_uncorr && ((join_crc_diff ^ i_fix_delta) == '0);
+
+  always_comb begin
+    if (!join_pass) join_reason = LLV_BAD;
+    else if (join_touched) join_reason = LLV_CORRECTED;
+    else join_reason = LLV_COMMIT;
+  end
+
+  // TABLE FLAGS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crc_seen_r    <= '0;
+      status_seen_r <= '0;
+      done_r        <= '0;
+    end else begin
+      if (i_crc_valid) crc_seen_r[crc_slot_r] <= 1'b1;
+      if (i_status_valid) status_seen_r[i_status.slot] <= 1'b1;
+      if (join_valid) done_r[join_slot] <= 1'b1;
+      if (alloc) begin
+        crc_seen_r[raw_slot_r]    <= 1'b0;
+        status_seen_r[raw_slot_r] <= 1'b0;
+        done_r[raw_slot_r]        <= 1'b0;
+      end
+    end
+  end
+
+  // TABLE DATA
+  always_ff @(posedge i_clk) begin
+    if (i_crc_valid) crc_diff_r[crc_slot_r] <= crc_diff_in;
+    if (join_valid) pass_r[join_slot] <= join_pass;
+    if (i_status_valid) begin
+      uncorr_r[i_status.slot]   <= i_status.uncorrectable;
+      touched_r[i_status.slot]  <= i_status.beat0_touched;
+      ll_r[i_status.slot]       <= i_status.ll;
+      fec_r[i_status.slot]      <= i_status.fec;
+      flit_num_r[i_status.slot] <= i_status.flit_num;
+    end
+  end
+
+  for (genvar s = 0; s < RX_SLOTS; s++) begin : g_slot_out
+    assign o_slot_fec[s]      = fec_r[s];
+    assign o_slot_flit_num[s] = flit_num_r[s];
+  end
+
+  assign o_slot_known = status_seen_r;
+  assign o_slot_done = done_r;
+  assign o_slot_pass = pass_r;
+
+  // VERDICT OUTPUT
+  // The verdict leaves in the cycle the CRC term arrives, without a register,
+  // to keep the two-cycle budget from status to verdict.
+  assign o_vd_valid = join_valid && join_ll.emitted;
+  assign o_vd_index = join_ll.index;
+  assign o_vd_tag = join_ll.tag;
+  assign o_vd_reason = join_reason;
+
+  // FINAL COPIES
+  // Corrected beat 0 of every LL-bearing flit is queued; the head waits until
+  // its slot's verdict has left (done is set the cycle after), then goes out
+  // or is dropped.
+  assign beat_hdr = kd_hdr_t'(i_beat[31:0]);
+  assign beat_desc = kd_ll_desc_t'(i_beat[63:32]);
+  assign fc_push = i_beat_valid && (i_beat_idx == '0) && beat_hdr.ll &&
+      ((beat_hdr.ftype == FT_IDLE) || (beat_hdr.ftype == FT_PAYLOAD));
+  assign fc_push_data = {i_beat_slot, beat_desc.tag, beat_desc.length, i_beat[64+:LL_W]};
+
+  kd_fifo #(
+      .WIDTH(FC_W),
+      .DEPTH(FC_DEPTH)
+  ) u_fc_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_push (fc_push),
+      .i_data (fc_push_data),
+      .o_full (fc_full),
+      .i_pop  (fc_pop),
+      .o_data (fc_head),
+      .o_empty(fc_empty),
+      .o_count(fc_count)
+  );
+
+  assign fc_head_slot = fc_head[FC_W-1-:RX_SLOT_W];
+  assign fc_head_ready = !fc_empty && done_r[fc_head_slot];
+  assign fc_wanted = pass_r[fc_head_slot] && touched_r[fc_head_slot];
+  assign fc_pop = fc_head_ready && (!fc_wanted || i_fc_ready);
+
+  assign o_fc_valid = fc_head_ready && fc_wanted;
+  assign o_fc_hidden = !ll_r[fc_head_slot].emitted;
+  assign o_fc_index = ll_r[fc_head_slot].index;
+  assign o_fc_tag = fc_head[LL_LEN_W+LL_W+:LL_TAG_W];
+  assign o_fc_len = fc_head[LL_W+:LL_LEN_W];
+  assign o_fc_data = fc_head[LL_W-1:0];
+
+  // EVENTS
+  // A hidden message's poison verdict is issued by the LL port; it is counted
+  // here, one cycle later when a verdict poison takes the event line.
+  assign vd_poison = o_vd_valid && (join_reason != LLV_COMMIT);
+  assign fc_hidden_taken = o_fc_valid && i_fc_ready && o_fc_hidden;
+
+  always_comb begin
+    hidden_owed_nxt = hidden_owed_r + 2'(fc_hidden_taken);
+    if (!vd_poison && (hidden_owed_nxt != '0)) hidden_owed_nxt = hidden_owed_nxt - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_crc_fail_r     <= 1'b0;
+      evt_uncorr_r       <= 1'b0;
+      evt_corr_symbols_r <= '0;
+      evt_ll_poison_r    <= 1'b0;
+      hidden_owed_r      <= '0;
+    end else begin
+      evt_crc_fail_r     <= join_valid && !join_uncorr && !join_pass;
+      evt_uncorr_r       <= i_status_valid && i_status.uncorrectable;
+      evt_corr_symbols_r <= (i_status_valid && i_status.corrected) ? i_status.err_count : '0;
+      evt_ll_poison_r    <= vd_poison || ((hidden_owed_r + 2'(fc_hidden_taken)) != '0);
+      hidden_owed_r      <= hidden_owed_nxt;
+    end
+  end
+
+  assign o_evt_crc_fail     = evt_crc_fail_r;
+  assign o_evt_uncorr       = evt_uncorr_r;
+  assign o_evt_corr_symbols = evt_corr_symbols_r;
+  assign o_evt_ll_poison    = evt_ll_poison_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Status arrives before any corrected beat and before its CRC term
+  a_beat_after_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid |-> (status_seen_r[i_beat_slot] ||
+                        (i_status_valid && (i_status.slot == i_beat_slot))));
+  a_term_after_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fix_valid |-> status_seen_r[i_fix_slot]);
+  a_term_after_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fix_valid |-> fix_crc_here);
+  // One status, one CRC and one term per slot
+  a_one_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_status_valid |-> !status_seen_r[i_status.slot]);
+  a_one_crc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_crc_valid |-> !crc_seen_r[crc_slot_r]);
+  a_one_term :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fix_valid |-> !done_r[i_fix_slot]);
+  // A slot is reused only after its flit has been joined
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc |-> (!status_seen_r[raw_slot_r] || done_r[raw_slot_r]));
+  a_fc_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_push |-> !fc_full);
+  a_fc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fc_valid && !i_fc_ready) |=> (o_fc_valid && $stable(
+      o_fc_tag
+  ) && $stable(
+      o_fc_index
+  )));
+  a_hidden_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hidden_owed_r != 2'd3);
+`endif
+
+endmodule
