@@ -1,0 +1,459 @@
+// Self-checking testbench of the receive Reed-Solomon decoder on generated flit vectors.
+module tb_rs_dec;
+  import kd_pkg::*;
+
+  localparam int unsigned MAX_FLITS = 8192;
+  localparam int unsigned FLIT_W = FLIT_BYTES * 8;
+  localparam int unsigned FAST_LIMIT = 5;  // last beat to status, at most two errors per codeword
+  localparam int unsigned SLOW_LIMIT = 22;  // any correctable pattern
+  localparam int unsigned WATCHDOG = 400000;
+  // Status plus two cycles to the first beat, the other three beats and a cycle of arbitration
+  localparam int unsigned BEAT_LIMIT = SLOW_LIMIT + 6;
+
+  // VECTORS
+  typedef struct {
+    kd_fec_e fec;
+    kd_width_e width;
+    logic [7:0] flit_num;
+    kd_ll_meta_t ll;
+    int flush_after;
+    bit unc;
+    int count;
+    bit beat0;
+    logic [DATA_LANES-1:0] lanes;
+    bit fast;
+    bit correctable;
+    bit mis;
+    logic [FLIT_W-1:0] raw;
+    logic [FLIT_W-1:0] corr;
+    logic [7:0] err_pos[MAX_ERRS];
+    logic [7:0] err_val[MAX_ERRS];
+  } vec_t;
+
+  vec_t vecs[MAX_FLITS];
+  int num_vecs;
+
+  task automatic load_vectors(string path);
+    int fd;
+    int code;
+    string tag;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+    num_vecs = 0;
+    forever begin
+      int fec, width, emitted, flush, unc, beat0, fast, corr, mis;
+      logic [7:0] num, lltag;
+      logic [ 3:0] llidx;
+      logic [15:0] lanes;
+      code = $fscanf(fd, " %s", tag);
+      if (code != 1) $fatal(1, "TEST FAILED: vector file ends without X");
+      if (tag == "X") break;
+      if (tag != "F") $fatal(1, "TEST FAILED: unexpected record %s", tag);
+      if (num_vecs >= MAX_FLITS) $fatal(1, "TEST FAILED: too many vectors");
+      code = $fscanf(
+          fd,
+          " %d %d %h %d %h %h %h %d %d %d %h %d %d %d",
+          fec,
+          width,
+          num,
+          emitted,
+          lltag,
+          llidx,
+          flush,
+          unc,
+          vecs[num_vecs].count,
+          beat0,
+          lanes,
+          fast,
+          corr,
+          mis
+      );
+      if (code != 14) $fatal(1, "TEST FAILED: bad flit record %0d", num_vecs);
+      vecs[num_vecs].fec = kd_fec_e'(fec);
+      vecs[num_vecs].width = kd_width_e'(width);
+      vecs[num_vecs].flit_num = num;
+      vecs[num_vecs].ll = '{emitted: 1'(emitted), tag: lltag, index: llidx};
+      vecs[num_vecs].flush_after = (flush == 15) ? -1 : flush;
+      vecs[num_vecs].unc = 1'(unc);
+      vecs[num_vecs].beat0 = 1'(beat0);
+      vecs[num_vecs].lanes = lanes;
+      vecs[num_vecs].fast = 1'(fast);
+      vecs[num_vecs].correctable = 1'(corr);
+      vecs[num_vecs].mis = 1'(mis);
+      code = $fscanf(fd, " R %h", vecs[num_vecs].raw);
+      if (code != 1) $fatal(1, "TEST FAILED: bad raw record %0d", num_vecs);
+      code = $fscanf(fd, " C %h", vecs[num_vecs].corr);
+      if (code != 1) $fatal(1, "TEST FAILED: bad corrected record %0d", num_vecs);
+      code = $fscanf(fd, " %s", tag);
+      if (code != 1 || tag != "E") $fatal(1, "TEST FAILED: bad error record %0d", num_vecs);
+      for (int e = 0; e < vecs[num_vecs].count; e++) begin
+        code = $fscanf(fd, " %h %h", vecs[num_vecs].err_pos[e], vecs[num_vecs].err_val[e]);
+        if (code != 2) $fatal(1, "TEST FAILED: bad error entry %0d", num_vecs);
+      end
+      num_vecs++;
+    end
+    $fclose(fd);
+  endtask
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+  logic beat_valid = 1'b0;
+  kd_beat_t beat = '0;
+  logic [BEAT_IDX_W-1:0] beat_idx = '0;
+  kd_fec_e fec = FEC_OFF;
+  kd_width_e width = WIDTH_X16;
+  logic [7:0] flit_num = '0;
+  kd_ll_meta_t ll_meta = '0;
+  logic status_valid;
+  kd_dec_status_t status;
+  logic out_valid;
+  kd_beat_t out_beat;
+  logic [BEAT_IDX_W-1:0] out_idx;
+  logic [RX_SLOT_W-1:0] out_slot;
+
+  kd_rs_dec u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (flush),
+      .i_beat_valid  (beat_valid),
+      .i_beat        (beat),
+      .i_beat_idx    (beat_idx),
+      .i_fec         (fec),
+      .i_width       (width),
+      .i_flit_num    (flit_num),
+      .i_ll_meta     (ll_meta),
+      .o_status_valid(status_valid),
+      .o_status      (status),
+      .o_beat_valid  (out_valid),
+      .o_beat        (out_beat),
+      .o_beat_idx    (out_idx),
+      .o_beat_slot   (out_slot)
+  );
+
+  always #1 clk = ~clk;
+
+  // A cycle runs from one rising edge to the next; the driver changes inputs and the
+  // monitor samples on the falling edge in between.
+  int unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // SCOREBOARD STATE
+  int last_beat_cycle[MAX_FLITS];
+  int status_cycle[MAX_FLITS];
+  int exp_slot[MAX_FLITS];
+  bit expect_out[MAX_FLITS];  // committed to the decoder and not cut by a reset
+  int order[$];  // flit indices in output order
+  int errors = 0;
+  int statuses = 0;
+  int beats_out = 0;
+  int miscorrections = 0;
+  int uncorrectable = 0;
+  int corrected_flits = 0;
+  int worst_off = 0;
+  int worst_fast = 0;
+  int worst_slow = 0;
+  int worst_unc = 0;
+  int worst_beat = 0;
+  int slow_flits = 0;
+  int first_cycle = 0;
+  int last_cycle = 0;
+  int out_pos = 0;
+  int out_beat_count = 0;
+  string test_name;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int find_flit(logic [7:0] num);
+    // The flit numbers wrap at 256, far beyond the decoder's 16 slots
+    for (int i = 0; i < num_vecs; i++) begin
+      if (expect_out[i] && status_cycle[i] < 0 && vecs[i].flit_num == num) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_status();
+    int i;
+    int lat;
+    bit found[MAX_ERRS];
+    int valid_count;
+    i = find_flit(status.flit_num);
+    if (i < 0) begin
+      fail($sformatf("status for unexpected flit number %0d", status.flit_num));
+      return;
+    end
+    status_cycle[i] = cycle;
+    statuses++;
+    lat = cycle - last_beat_cycle[i];
+    if (status.slot != RX_SLOT_W'(exp_slot[i]))
+      fail($sformatf("flit %0d slot %0d, expected %0d", i, status.slot, exp_slot[i]));
+    if (status.fec != vecs[i].fec) fail($sformatf("flit %0d fec mismatch", i));
+    if (status.ll != vecs[i].ll) fail($sformatf("flit %0d LL meta mismatch", i));
+    if (status.uncorrectable != vecs[i].unc) begin
+      fail($sformatf(
+           "flit %0d uncorrectable %0d, expected %0d (fec %0d)",
+           i,
+           status.uncorrectable,
+           vecs[i].unc,
+           vecs[i].fec
+           ));
+    end
+    if (status.corrected != (vecs[i].count != 0)) fail($sformatf("flit %0d corrected flag", i));
+    if (status.err_count != 5'(vecs[i].count)) begin
+      fail($sformatf("flit %0d err_count %0d, expected %0d", i, status.err_count, vecs[i].count));
+    end
+    if (status.beat0_touched != vecs[i].beat0) fail($sformatf("flit %0d beat0_touched", i));
+    if (status.lane_hits != vecs[i].lanes) begin
+      fail($sformatf("flit %0d lane_hits %04h, expected %04h", i, status.lane_hits, vecs[i].lanes));
+    end
+    valid_count = 0;
+    for (int e = 0; e < MAX_ERRS; e++) found[e] = 1'b0;
+    for (int s = 0; s < MAX_ERRS; s++) begin
+      if (status.errs[s].valid) begin
+        bit hit;
+        hit = 1'b0;
+        valid_count++;
+        for (int e = 0; e < vecs[i].count; e++) begin
+          if (!found[e] && vecs[i].err_pos[e] == status.errs[s].pos && vecs[i].err_val[e] == status.errs[s].value) begin
+            found[e] = 1'b1;
+            hit = 1'b1;
+            break;
+          end
+        end
+        if (!hit)
+          fail($sformatf(
+               "flit %0d unexpected error entry %0d byte %0d value %02h",
+               i,
+               s,
+               status.errs[s].pos,
+               status.errs[s].value
+               ));
+        if (status.errs[s].pos[0] != ((s >= 8) ? 1'b1 : 1'b0))
+          fail($sformatf("flit %0d entry %0d in the wrong codeword half", i, s));
+      end
+    end
+    if (valid_count != vecs[i].count)
+      fail($sformatf("flit %0d has %0d error entries, expected %0d", i, valid_count, vecs[i].count
+           ));
+
+    // Latency classes
+    if (vecs[i].fec == FEC_OFF) begin
+      if (lat > worst_off) worst_off = lat;
+      if (lat > FAST_LIMIT)
+        fail($sformatf("flit %0d without FEC: status after %0d cycles", i, lat));
+    end else if (vecs[i].fast) begin
+      if (lat > worst_fast) worst_fast = lat;
+      if (lat > FAST_LIMIT) fail($sformatf("flit %0d fast path: status after %0d cycles", i, lat));
+    end else if (vecs[i].correctable) begin
+      slow_flits++;
+      if (lat > worst_slow) worst_slow = lat;
+      if (lat > SLOW_LIMIT) fail($sformatf("flit %0d slow path: status after %0d cycles", i, lat));
+    end else begin
+      if (lat > worst_unc) worst_unc = lat;
+      if (lat > SLOW_LIMIT) fail($sformatf("flit %0d beyond t: status after %0d cycles", i, lat));
+    end
+    if (vecs[i].mis) miscorrections++;
+    if (status.uncorrectable) uncorrectable++;
+    if (status.corrected) corrected_flits++;
+  endtask
+
+  task automatic check_beat();
+    int i;
+    logic [BEAT_W-1:0] want;
+    if (out_pos >= order.size()) begin
+      fail("beat with no flit expected");
+      return;
+    end
+    i = order[out_pos];
+    if (!expect_out[i]) begin
+      fail("beat of a flit cut by reset");
+      return;
+    end
+    if (status_cycle[i] < 0 || status_cycle[i] > int'(cycle))
+      fail($sformatf("flit %0d beat before its status", i));
+    if (out_idx != BEAT_IDX_W'(out_beat_count))
+      fail($sformatf("flit %0d beat index %0d, expected %0d", i, out_idx, out_beat_count));
+    if (out_slot != RX_SLOT_W'(exp_slot[i])) fail($sformatf("flit %0d beat slot %0d", i, out_slot));
+    want = vecs[i].unc ? vecs[i].raw[BEAT_W*out_beat_count+:BEAT_W] : vecs[i].corr[BEAT_W*out_beat_count+:BEAT_W];
+    if (out_beat != want) fail($sformatf("flit %0d beat %0d data mismatch", i, out_beat_count));
+    beats_out++;
+    out_beat_count++;
+    if (out_beat_count == FLIT_BEATS) begin
+      int lat;
+      lat = cycle - last_beat_cycle[i];
+      if (lat > worst_beat) worst_beat = lat;
+      out_beat_count = 0;
+      out_pos++;
+    end
+  endtask
+
+  // MONITOR
+  // The reset is synchronous: outputs must be low from the first edge that samples it low
+  // through the cycle after the first edge that samples it high.
+  logic [1:0] rst_seen = '0;
+  always @(posedge clk) rst_seen <= {rst_seen[0], rst_n};
+
+  always @(negedge clk) begin
+    if (rst_seen != 2'b11) begin
+      if (status_valid || out_valid) fail("valid output in reset or in the first cycle after it");
+    end else begin
+      if (status_valid) check_status();
+      if (out_valid) check_beat();
+    end
+  end
+
+  // DRIVER
+  task automatic idle_inputs();
+    beat_valid = 1'b0;
+    flush = 1'b0;
+    beat = {16{$urandom}};
+    beat_idx = BEAT_IDX_W'($urandom);
+    fec = kd_fec_e'($urandom_range(0, 2));
+    flit_num = 8'($urandom);
+    ll_meta = kd_ll_meta_t'($urandom);
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  int committed = 0;  // flits since the last reset
+  int cut_flits = 0;
+
+  task automatic send_flit(int i);
+    int beats;
+    beats = (vecs[i].flush_after >= 0) ? vecs[i].flush_after : FLIT_BEATS;
+    for (int b = 0; b < beats; b++) begin
+      if (vecs[i].width == WIDTH_X8) begin
+        idle_inputs();
+        @(negedge clk);
+      end
+      idle_inputs();
+      beat_valid = 1'b1;
+      beat_idx = BEAT_IDX_W'(b);
+      beat = vecs[i].raw[BEAT_W*b+:BEAT_W];
+      width = vecs[i].width;
+      if (b == 0) begin
+        fec = vecs[i].fec;
+        flit_num = vecs[i].flit_num;
+      end
+      if (b == FLIT_BEATS - 1) begin
+        ll_meta = vecs[i].ll;
+        last_beat_cycle[i] = cycle;
+        exp_slot[i] = committed % 16;
+        expect_out[i] = 1'b1;
+        order.push_back(i);
+        committed++;
+        last_cycle = cycle;
+      end
+      @(negedge clk);
+    end
+    if (beats < FLIT_BEATS) begin
+      idle_inputs();
+      flush = 1'b1;
+      @(negedge clk);
+    end
+  endtask
+
+  // A reset cuts every flit not yet fully delivered
+  task automatic cut_outstanding();
+    for (int k = out_pos; k < order.size(); k++) begin
+      expect_out[order[k]] = 1'b0;
+      cut_flits++;
+    end
+    out_pos = order.size();
+    out_beat_count = 0;
+    committed = 0;
+  endtask
+
+  int reset_at;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rs_dec_rand";
+    load_vectors("rs_vectors.txt");
+    $display("loaded %0d flits for %s", num_vecs, test_name);
+    for (int i = 0; i < MAX_FLITS; i++) begin
+      status_cycle[i] = -1;
+      expect_out[i]   = 1'b0;
+    end
+    // Reset just after a flit that needs the slow path, so that flits are cut in every stage
+    reset_at = -1;
+    if (test_name == "rs_dec_reset") begin
+      for (int i = num_vecs / 2; i < num_vecs; i++) begin
+        if (reset_at < 0 && vecs[i-1].fec != FEC_OFF && !vecs[i-1].fast && vecs[i-1].flush_after < 0) begin
+          reset_at = i;
+        end
+      end
+      if (reset_at < 0) $fatal(1, "TEST FAILED: no slow flit to reset behind");
+    end
+    idle_inputs();
+    do_reset(5);
+    @(negedge clk);
+    first_cycle = cycle;
+    for (int i = 0; i < num_vecs; i++) begin
+      if (i == reset_at) begin
+        // Reset in mid flit with flits in every stage, then the next flit right after
+        int partial;
+        partial = $urandom_range(1, 3);
+        for (int b = 0; b < partial; b++) begin
+          idle_inputs();
+          beat_valid = 1'b1;
+          beat_idx   = BEAT_IDX_W'(b);
+          @(negedge clk);
+        end
+        rst_n = 1'b0;
+        idle_inputs();
+        beat_valid = 1'b1;
+        // Outputs of this cycle still belong to the flits before the reset
+        @(posedge clk);
+        cut_outstanding();
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        idle_inputs();
+      end
+      send_flit(i);
+    end
+    idle_inputs();
+    repeat (100) @(negedge clk);
+    // Every committed flit must have left
+    for (int k = 0; k < order.size(); k++) begin
+      int i;
+      i = order[k];
+      if (expect_out[i] && status_cycle[i] < 0) fail($sformatf("flit %0d never got a status", i));
+    end
+    if (out_pos != order.size())
+      fail($sformatf("%0d flits still without beats", order.size() - out_pos));
+    if (reset_at >= 0) begin
+      $display("RESULT reset cut %0d flits in flight", cut_flits);
+      if (cut_flits == 0) fail("the reset cut no flit in flight");
+    end
+    if (worst_beat > BEAT_LIMIT)
+      fail($sformatf("beats left %0d cycles after the last beat in", worst_beat));
+    $display("RESULT flits %0d statuses %0d beats %0d in %0d cycles", order.size(), statuses,
+             beats_out, last_cycle - first_cycle + 1);
+    $display("RESULT corrected %0d uncorrectable %0d miscorrected %0d slow-path flits %0d",
+             corrected_flits, uncorrectable, miscorrections, slow_flits);
+    $display(
+        "RESULT worst status latency: no FEC %0d, fast path %0d (limit %0d), slow path %0d (limit %0d), beyond t %0d",
+        worst_off, worst_fast, FAST_LIMIT, worst_slow, SLOW_LIMIT, worst_unc);
+    $display("RESULT worst last beat in to last beat out %0d cycles", worst_beat);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

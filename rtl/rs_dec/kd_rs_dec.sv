@@ -1,0 +1,475 @@
+// Full-rate Reed-Solomon decoder of the receive path: two interleaved codewords per flit.
+module kd_rs_dec
+  import kd_pkg::*;
+  import kd_gf_pkg::*;
+  import kd_rs_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_flush,
+    input  logic                            i_beat_valid,
+    input  kd_beat_t                        i_beat,
+    input  logic           [BEAT_IDX_W-1:0] i_beat_idx,
+    input  kd_fec_e                         i_fec,
+    input  kd_width_e                       i_width,
+    input  logic           [           7:0] i_flit_num,
+    input  kd_ll_meta_t                     i_ll_meta,
+    output logic                            o_status_valid,
+    output kd_dec_status_t                  o_status,
+    output logic                            o_beat_valid,
+    output kd_beat_t                        o_beat,
+    output logic           [BEAT_IDX_W-1:0] o_beat_idx,
+    output logic           [ RX_SLOT_W-1:0] o_beat_slot
+);
+
+  localparam int unsigned SLOTS = 1 << RX_SLOT_W;
+  localparam int unsigned FAST_DEPTH = 3;  // kd_rs_fast stages ahead of its outputs
+
+  typedef struct packed {
+    kd_fec_e     fec;
+    kd_width_e   width;
+    logic [7:0]  flit_num;
+    kd_ll_meta_t ll;
+  } flit_info_t;
+
+  // FLIT CAPTURE
+  logic beat_ok;
+  logic beat_first;
+  logic beat_last;
+  logic [RX_SLOT_W-1:0] wr_slot_r;
+  logic [RX_SLOT_W:0] used_r;  // slots committed and not yet read out
+  kd_fec_e cur_fec_r;
+  kd_width_e cur_width_r;
+  logic [7:0] cur_flit_num_r;
+  kd_fec_e flit_fec;
+  flit_info_t info_r[SLOTS];
+  logic flit_done;
+
+  assign beat_ok = i_beat_valid && !i_flush;
+  assign beat_first = beat_ok && (i_beat_idx == '0);
+  assign beat_last = beat_ok && (i_beat_idx == BEAT_IDX_W'(FLIT_BEATS - 1));
+  assign flit_fec = beat_first ? i_fec : cur_fec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (beat_first) begin
+      cur_fec_r <= i_fec;
+      cur_width_r <= i_width;
+      cur_flit_num_r <= i_flit_num;
+    end
+    if (beat_last) begin
+      info_r[wr_slot_r] <= '{
+          fec: cur_fec_r,
+          width: cur_width_r,
+          flit_num: cur_flit_num_r,
+          ll: i_ll_meta
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_slot_r <= '0;
+      used_r <= '0;
+    end else begin
+      if (beat_last) wr_slot_r <= wr_slot_r + 1'b1;
+      used_r <= used_r + (RX_SLOT_W + 1)'(beat_last) - (RX_SLOT_W + 1)'(flit_done);
+    end
+  end
+
+  // SYNDROMES
+  logic syn_valid;
+  rs_syn_t syn_a;
+  rs_syn_t syn_b;
+  logic [RX_SLOT_W-1:0] syn_slot_r;
+  logic off_done_r;
+
+  kd_rs_syndrome u_syndrome (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(beat_ok && (flit_fec != FEC_OFF)),
+      .i_first(beat_first),
+      .i_last (beat_last),
+      .i_beat (i_beat),
+      .o_valid(syn_valid),
+      .o_syn_a(syn_a),
+      .o_syn_b(syn_b)
+  );
+
+  logic syn_t8_r;
+
+  always_ff @(posedge i_clk) begin
+    if (beat_last) begin
+      syn_slot_r <= wr_slot_r;
+      syn_t8_r   <= (cur_fec_r == FEC_P16);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      off_done_r <= 1'b0;
+    end else begin
+      off_done_r <= beat_last && (cur_fec_r == FEC_OFF);
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  flit_info_t syn_info;  // width is not needed for a status without errors
+  // verilator lint_on UNUSEDSIGNAL
+  logic syn_t8;
+  logic act_a;
+  logic act_b;
+
+  assign syn_info = info_r[syn_slot_r];
+  assign syn_t8   = syn_t8_r;
+
+  always_comb begin
+    act_a = 1'b0;
+    act_b = 1'b0;
+    for (int j = 0; j < RS_NSYN; j++) begin
+      if (syn_t8 || j < 8) begin
+        act_a = act_a || (syn_a[j] != 8'h00);
+        act_b = act_b || (syn_b[j] != 8'h00);
+      end
+    end
+  end
+
+  // FAST PATH
+  logic [1:0] fast_valid;
+  logic [1:0] fast_solved;
+  rs_cw_errs_t [1:0] fast_errs;
+  logic [FAST_DEPTH-1:0][RX_SLOT_W-1:0] fast_slot_r;
+
+  for (genvar c = 0; c < RS_CW; c++) begin : g_fast
+    kd_rs_fast u_fast (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_valid (syn_valid),
+        .i_syn   ((c == 0) ? syn_a : syn_b),
+        .i_t8    (syn_t8),
+        .o_valid (fast_valid[c]),
+        .o_solved(fast_solved[c]),
+        .o_errs  (fast_errs[c])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (syn_valid) fast_slot_r[0] <= syn_slot_r;
+    for (int d = 1; d < FAST_DEPTH; d++) fast_slot_r[d] <= fast_slot_r[d-1];
+  end
+
+  logic fast_hit;
+  logic [RX_SLOT_W-1:0] fast_slot;
+  logic [SLOTS-1:0] fast_taken_r;  // status already sent by the fast path
+
+  assign fast_slot = fast_slot_r[FAST_DEPTH-1];
+  assign fast_hit  = fast_valid[0] && fast_solved[0] && fast_solved[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fast_taken_r <= '0;
+    end else if (fast_valid[0]) begin
+      fast_taken_r[fast_slot] <= fast_hit;
+    end
+  end
+
+  // SLOW PATH
+  // Codeword A enters at once and B two cycles later, so the solver sees one codeword
+  // every other cycle at the flit rate of x16.
+  logic bm_valid;
+  rs_syn_t bm_syn;
+  rs_tag_t bm_tag;
+  rs_syn_t held_syn_r;
+  rs_tag_t held_tag_r;
+  logic [1:0] held_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_wait_r <= '0;
+    end else begin
+      held_wait_r <= {held_wait_r[0], syn_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (syn_valid) begin
+      held_syn_r <= syn_b;
+      held_tag_r <= '{slot: syn_slot_r, cw: 1'b1, t8: syn_t8, active: act_b};
+    end
+  end
+
+  always_comb begin
+    bm_valid = syn_valid || held_wait_r[1];
+    if (syn_valid) begin
+      bm_syn = syn_a;
+      bm_tag = '{slot: syn_slot_r, cw: 1'b0, t8: syn_t8, active: act_a};
+    end else begin
+      bm_syn = held_syn_r;
+      bm_tag = held_tag_r;
+    end
+  end
+
+  logic bm_out_valid;
+  rs_tag_t bm_out_tag;
+  rs_lam_t bm_lambda;
+  rs_om_t bm_omega;
+  logic bm_len_ok;
+  logic [RS_CNT_W-1:0] bm_len;
+
+  kd_rs_bm u_bm (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (bm_valid),
+      .i_syn   (bm_syn),
+      .i_tag   (bm_tag),
+      .i_drop  (fast_taken_r),
+      .o_valid (bm_out_valid),
+      .o_tag   (bm_out_tag),
+      .o_lambda(bm_lambda),
+      .o_omega (bm_omega),
+      .o_len_ok(bm_len_ok),
+      .o_len   (bm_len)
+  );
+
+  logic ch_valid;
+  logic ch_half;
+  rs_tag_t ch_tag;
+  logic [RS_T_MAX-1:0] ch_slot_valid;
+  rs_pos_t [RS_T_MAX-1:0] ch_slot_pos;
+  logic [RS_T_MAX-1:0][RS_OM_N-1:1][7:0] ch_slot_pow;
+  logic [RS_T_MAX-1:0][7:0] ch_slot_factor;
+  rs_lam_t ch_lambda;
+  rs_om_t ch_omega;
+  logic [RS_CNT_W:0] ch_roots;
+  logic ch_len_ok;
+  logic [RS_CNT_W-1:0] ch_len;
+
+  // Codewords already solved by the fast path need no search
+  rs_tag_t chien_tag;
+
+  always_comb begin
+    chien_tag = bm_out_tag;
+    chien_tag.active = bm_out_tag.active && !fast_taken_r[bm_out_tag.slot];
+  end
+
+  kd_rs_chien u_chien (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (bm_out_valid),
+      .i_tag        (chien_tag),
+      .i_lambda     (bm_lambda),
+      .i_omega      (bm_omega),
+      .i_len_ok     (bm_len_ok),
+      .i_len        (bm_len),
+      .o_valid      (ch_valid),
+      .o_half       (ch_half),
+      .o_tag        (ch_tag),
+      .o_slot_valid (ch_slot_valid),
+      .o_slot_pos   (ch_slot_pos),
+      .o_slot_pow   (ch_slot_pow),
+      .o_slot_factor(ch_slot_factor),
+      .o_lambda     (ch_lambda),
+      .o_omega      (ch_omega),
+      .o_roots      (ch_roots),
+      .o_len_ok     (ch_len_ok),
+      .o_len        (ch_len)
+  );
+
+  logic fy_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  rs_tag_t fy_tag;  // mode and activity are settled inside the solver
+  // verilator lint_on UNUSEDSIGNAL
+  logic fy_uncorrectable;
+  rs_cw_errs_t fy_errs;
+
+  kd_rs_forney u_forney (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (ch_valid),
+      .i_half         (ch_half),
+      .i_tag          (ch_tag),
+      .i_slot_valid   (ch_slot_valid),
+      .i_slot_pos     (ch_slot_pos),
+      .i_slot_pow     (ch_slot_pow),
+      .i_slot_factor  (ch_slot_factor),
+      .i_lambda       (ch_lambda),
+      .i_omega        (ch_omega),
+      .i_roots        (ch_roots),
+      .i_len_ok       (ch_len_ok),
+      .i_len          (ch_len),
+      .o_valid        (fy_valid),
+      .o_tag          (fy_tag),
+      .o_uncorrectable(fy_uncorrectable),
+      .o_errs         (fy_errs)
+  );
+
+  // Codeword A waits for B of the same flit
+  rs_cw_errs_t slow_a_errs_r;
+  logic slow_a_unc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (fy_valid && !fy_tag.cw) begin
+      slow_a_errs_r <= fy_errs;
+      slow_a_unc_r  <= fy_uncorrectable;
+    end
+  end
+
+  // STATUS CANDIDATES
+  function automatic kd_dec_status_t base_status(logic [RX_SLOT_W-1:0] slot, kd_fec_e fec,
+                                                 kd_ll_meta_t ll, logic [7:0] flit_num);
+    kd_dec_status_t st;
+    st = '0;
+    st.slot = slot;
+    st.fec = fec;
+    st.ll = ll;
+    st.flit_num = flit_num;
+    return st;
+  endfunction
+
+  flit_info_t fast_info;
+  flit_info_t slow_info;
+  kd_dec_status_t fast_status;
+  kd_dec_status_t off_status;
+  kd_dec_status_t slow_status;
+  logic slow_fresh;
+
+  assign fast_info  = info_r[fast_slot];
+  assign slow_info  = info_r[fy_tag.slot];
+  assign slow_fresh = fy_valid && fy_tag.cw && !fast_taken_r[fy_tag.slot];
+
+  always_comb begin
+    fast_status = status_errs(
+      base_status(
+        fast_slot, fast_info.fec, fast_info.ll, fast_info.flit_num
+      ),
+      fast_errs[0],
+      fast_errs[1],
+      1'b0,
+      fast_info.width
+    );
+    off_status = base_status(syn_slot_r, syn_info.fec, syn_info.ll, syn_info.flit_num);
+    slow_status = status_errs(
+      base_status(
+        fy_tag.slot, slow_info.fec, slow_info.ll, slow_info.flit_num
+      ),
+      slow_a_errs_r,
+      fy_errs,
+      slow_a_unc_r || fy_uncorrectable,
+      slow_info.width
+    );
+  end
+
+  // STATUS ARBITER
+  // The fast path always wins so that it keeps its latency. A flit without FEC or a slow
+  // flit that loses waits one or two cycles in its own holding register.
+  logic off_pend_r;
+  logic slow_pend_r;
+  kd_dec_status_t off_pend_status_r;
+  kd_dec_status_t slow_pend_status_r;
+  logic off_any;
+  logic slow_any;
+  kd_dec_status_t off_pick;
+  kd_dec_status_t slow_pick;
+  logic grant_off;
+  logic grant_slow;
+  logic status_valid_nxt;
+  kd_dec_status_t status_nxt;
+
+  assign off_any = off_done_r || off_pend_r;
+  assign slow_any = slow_fresh || slow_pend_r;
+  assign off_pick = off_pend_r ? off_pend_status_r : off_status;
+  assign slow_pick = slow_pend_r ? slow_pend_status_r : slow_status;
+  assign grant_off = off_any && !fast_hit;
+  assign grant_slow = slow_any && !fast_hit && !off_any;
+  assign status_valid_nxt = fast_hit || off_any || slow_any;
+
+  always_comb begin
+    if (fast_hit) status_nxt = fast_status;
+    else if (off_any) status_nxt = off_pick;
+    else status_nxt = slow_pick;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      off_pend_r <= 1'b0;
+      slow_pend_r <= 1'b0;
+      o_status_valid <= 1'b0;
+    end else begin
+      off_pend_r <= off_any && !grant_off;
+      slow_pend_r <= slow_any && !grant_slow;
+      o_status_valid <= status_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (off_any && !grant_off) off_pend_status_r <= off_pick;
+    if (slow_any && !grant_slow) slow_pend_status_r <= slow_pick;
+    if (status_valid_nxt) o_status <= status_nxt;
+  end
+
+  // FLIT BUFFER
+  logic [RX_SLOT_W-1:0] head_slot;
+
+  kd_rs_flitbuf u_flitbuf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_valid    (beat_ok),
+      .i_wr_slot     (wr_slot_r),
+      .i_wr_idx      (i_beat_idx),
+      .i_wr_beat     (i_beat),
+      .i_solved_valid(status_valid_nxt),
+      .i_solved_slot (status_nxt.slot),
+      .i_solved_errs (status_nxt.errs),
+      .o_beat_valid  (o_beat_valid),
+      .o_beat        (o_beat),
+      .o_beat_idx    (o_beat_idx),
+      .o_beat_slot   (o_beat_slot),
+      .o_flit_done   (flit_done),
+      .o_head_slot   (head_slot)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic in_flit_r;
+  logic [BEAT_IDX_W-1:0] next_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flit_r  <= 1'b0;
+      next_idx_r <= '0;
+    end else if (i_flush) begin
+      in_flit_r  <= 1'b0;
+      next_idx_r <= '0;
+    end else if (beat_ok) begin
+      in_flit_r  <= !beat_last;
+      next_idx_r <= i_beat_idx + 1'b1;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_ok && in_flit_r |-> i_beat_idx == next_idx_r);
+  a_flit_starts_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_ok && !in_flit_r |-> i_beat_idx == '0);
+  a_buffer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_first |-> used_r < (RX_SLOT_W + 1)'(SLOTS));
+  a_head_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_slot_r == head_slot + RX_SLOT_W'(used_r));
+  // The solver's stage 2 reads the fast verdict four cycles after the syndromes
+  a_fast_verdict_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) syn_valid |-> ##3 fast_valid[0]);
+  a_fast_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fast_valid[0] == fast_valid[1]);
+  a_off_pend_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) off_pend_r |-> !off_done_r);
+  a_slow_pend_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slow_pend_r |-> !slow_fresh);
+  a_slow_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fy_valid && !fy_tag.cw |-> ##2 fy_valid && fy_tag.cw);
+  a_status_clean_without_fec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_status_valid && o_status.fec == FEC_OFF |-> !o_status.corrected && !o_status.uncorrectable);
+`endif
+
+endmodule

@@ -1,0 +1,137 @@
+// Forney error values for the compacted roots, and the codeword verdict.
+module kd_rs_forney
+  import kd_pkg::*;
+  import kd_gf_pkg::*;
+  import kd_rs_pkg::*;
+(
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_valid,
+    input  logic                                         i_half,
+    input  rs_tag_t                                      i_tag,
+    input  logic        [RS_T_MAX-1:0]                   i_slot_valid,
+    input  rs_pos_t     [RS_T_MAX-1:0]                   i_slot_pos,
+    input  logic        [RS_T_MAX-1:0][RS_OM_N-1:1][7:0] i_slot_pow,
+    input  logic        [RS_T_MAX-1:0][        7:0]      i_slot_factor,
+    input  rs_lam_t                                      i_lambda,
+    input  rs_om_t                                       i_omega,
+    input  logic        [  RS_CNT_W:0]                   i_roots,
+    input  logic                                         i_len_ok,
+    input  logic        [RS_CNT_W-1:0]                   i_len,
+    output logic                                         o_valid,          // one per codeword
+    output rs_tag_t                                      o_tag,
+    output logic                                         o_uncorrectable,
+    output rs_cw_errs_t                                  o_errs
+);
+
+  // EVALUATOR AND DERIVATIVE AT EACH ROOT
+  // The odd part of the locator at x = 1/X is x times its derivative there.
+  logic                        g_valid_r;
+  logic                        g_half_r;
+  rs_tag_t                     g_tag_r;
+  logic    [RS_T_MAX-1:0]      g_slot_valid_r;
+  rs_pos_t [RS_T_MAX-1:0]      g_slot_pos_r;
+  logic    [RS_T_MAX-1:0][7:0] g_om_val_r;
+  logic    [RS_T_MAX-1:0][7:0] g_odd_val_r;
+  logic    [RS_T_MAX-1:0][7:0] g_factor_r;
+  logic                        g_fail_r;
+
+  logic    [RS_T_MAX-1:0][7:0] om_val;
+  logic    [RS_T_MAX-1:0][7:0] odd_val;
+
+  always_comb begin
+    for (int k = 0; k < RS_T_MAX; k++) begin
+      om_val[k]  = i_omega[0];
+      odd_val[k] = 8'h00;
+      for (int j = 1; j < RS_OM_N; j++) begin
+        om_val[k] = om_val[k] ^ gf_mul(i_omega[j], i_slot_pow[k][j]);
+        if (j % 2 == 1) odd_val[k] = odd_val[k] ^ gf_mul(i_lambda[j], i_slot_pow[k][j]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g_valid_r <= 1'b0;
+      g_half_r  <= 1'b0;
+    end else begin
+      g_valid_r <= i_valid;
+      g_half_r  <= i_half;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      g_tag_r <= i_tag;
+      g_slot_valid_r <= i_slot_valid;
+      // Correctable when the register length is at most t and equals the number of roots
+      // among the 128 valid positions
+      g_fail_r <= i_tag.active && !(i_len_ok && (i_roots == {1'b0, i_len}));
+    end
+    if (i_valid && i_tag.active) begin
+      g_slot_pos_r <= i_slot_pos;
+      g_om_val_r   <= om_val;
+      g_odd_val_r  <= odd_val;
+      g_factor_r   <= i_slot_factor;
+    end
+  end
+
+  // VALUES
+  rs_cw_errs_t half_errs;
+
+  always_comb begin
+    for (int k = 0; k < RS_T_MAX; k++) begin
+      half_errs[k].valid = g_slot_valid_r[k];
+      half_errs[k].pos   = g_slot_pos_r[k];
+      half_errs[k].value = gf_mul(gf_inv(g_odd_val_r[k]), gf_mul(g_om_val_r[k], g_factor_r[k]));
+    end
+  end
+
+  logic        r_valid_r;
+  rs_tag_t     r_tag_r;
+  logic        r_fail_r;
+  rs_cw_errs_t r_errs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= g_valid_r && g_half_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (g_valid_r) begin
+      r_tag_r  <= g_tag_r;
+      r_fail_r <= g_fail_r;
+      for (int k = 0; k < RS_T_MAX; k++) begin
+        if (!g_half_r) begin
+          r_errs_r[k] <= half_errs[k];
+        end else if (g_slot_valid_r[k]) begin
+          r_errs_r[k] <= half_errs[k];
+        end
+      end
+    end
+  end
+
+  assign o_valid = r_valid_r;
+  assign o_tag = r_tag_r;
+  assign o_uncorrectable = r_fail_r;
+  assign o_errs = r_errs_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_halves_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_half |=> i_valid && i_half);
+  for (genvar k = 0; k < RS_T_MAX; k++) begin : g_assert
+    // A simple root never has a zero derivative
+    a_simple_root :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_valid_r && g_half_r && !g_fail_r && g_slot_valid_r[k] |-> g_odd_val_r[k] != 8'h00);
+    a_slot_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_valid_r && g_half_r && g_slot_valid_r[k] |-> !r_errs_r[k].valid);
+  end
+`endif
+
+endmodule
