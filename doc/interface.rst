@@ -477,7 +477,9 @@ Final copies need no verdict. Speculative copies have priority on the output, an
 free pair of cycles. The latency limits are the specification's: at most 14 cycles from the input
 handshake to the peer's first output beat at x16, channel delay excluded, and a verdict at most 10 cycles
 after the flit's last beat at the receive pins when each codeword has at most two symbol errors, and at
-most 40 cycles for any correctable pattern.
+most 40 cycles for any correctable pattern. A beat is at the receive pins in the cycle in which its last
+lane word arrives, so lane skew counts as channel delay. The channel delay of an LL message is the time from
+its beat 0 leaving the sender's pins to that beat being at the receiver's pins.
 
 AXI4
 ----

@@ -68,7 +68,6 @@ module kd_ll_port
   logic port_en;
   logic down_r;
   logic llo_valid_r;
-  logic llv_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,7 +81,7 @@ module kd_ll_port
 
   assign port_en = ready_en_r && i_rst_n;
   assign o_llo_valid = llo_valid_r && i_rst_n;
-  assign o_llv_valid = llv_valid_r && i_rst_n;
+  assign o_llv_valid = verdict_load && port_en;
 
   // ===================== HOLDING REGISTER =====================
   logic hold_valid_r;
@@ -347,7 +346,6 @@ module kd_ll_port
       drain_r           <= '0;
       pending_r         <= '0;
       hidden_assigned_r <= 1'b0;
-      llv_valid_r       <= 1'b0;
     end else begin
       if (!down_r) drain_r <= '0;
       else if (!sweep) drain_r <= drain_r + 1'b1;
@@ -355,7 +353,6 @@ module kd_ll_port
       if (hidden_assign) hidden_assigned_r <= 1'b1;
       else if (final_start && i_fc_hidden) hidden_assigned_r <= 1'b0;
 
-      llv_valid_r <= verdict_load;
       if (verdict_load) pending_r[verdict_index] <= 1'b0;
       if (tap) pending_r[index_r] <= 1'b1;
     end
@@ -364,21 +361,25 @@ module kd_ll_port
   always_ff @(posedge i_clk) begin
     if (tap) pending_tag_r[index_r] <= raw_desc.tag;
     if (hidden_assign) hidden_index_r <= index_r;
+  end
+
+  // Verdicts leave in the cycle they are chosen: a register here would cost the fast-path verdict budget
+  always_comb begin
     if (vd_take) begin
-      o_llv_index  <= i_vd_index;
-      o_llv_tag    <= i_vd_tag;
-      o_llv_commit <= (i_vd_reason == LLV_COMMIT);
-      o_llv_reason <= i_vd_reason;
+      o_llv_index  = i_vd_index;
+      o_llv_tag    = i_vd_tag;
+      o_llv_commit = (i_vd_reason == LLV_COMMIT);
+      o_llv_reason = i_vd_reason;
     end else if (vq_pop) begin
-      o_llv_index  <= vq_index;
-      o_llv_tag    <= vq_tag;
-      o_llv_commit <= 1'b0;
-      o_llv_reason <= vq_reason;
-    end else if (sweep_take) begin
-      o_llv_index  <= sweep_pick;
-      o_llv_tag    <= pending_tag_r[sweep_pick];
-      o_llv_commit <= 1'b0;
-      o_llv_reason <= LLV_ABORTED;
+      o_llv_index  = vq_index;
+      o_llv_tag    = vq_tag;
+      o_llv_commit = 1'b0;
+      o_llv_reason = vq_reason;
+    end else begin
+      o_llv_index  = sweep_pick;
+      o_llv_tag    = pending_tag_r[sweep_pick];
+      o_llv_commit = 1'b0;
+      o_llv_reason = LLV_ABORTED;
     end
   end
 

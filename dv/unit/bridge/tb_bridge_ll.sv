@@ -304,7 +304,11 @@ module tb_bridge_ll;
         llo_second = 0;
       end
 
-      // verdicts
+      // verdicts leave in the cycle the receiver issues them
+      if (vd_valid) begin
+        issued[vd_index] = 1;
+        issued_reason[vd_index] = vd_reason;
+      end
       if (llv_valid) begin
         verdicts++;
         if (llv_commit != (llv_reason == 2'(LLV_COMMIT))) fail("commit flag");
@@ -368,10 +372,6 @@ module tb_bridge_ll;
         // copy cut before its last beat
         if (cur_copy_seen) expect_aborted[cur_copy_index] = 1;
         cur_copy_seen = 0;
-      end
-      if (vd_valid) begin
-        issued[vd_index] = 1;
-        issued_reason[vd_index] = vd_reason;
       end
     end
   end
