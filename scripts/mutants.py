@@ -157,14 +157,45 @@ def run(args):
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, note in pool.map(lambda r: apply_and_run(r, 1), rows):
-            ok = status == "KILLED" or (status == "SURVIVED" and row["waiver"])
-            passed += ok
-            failed += not ok
+            ok = status == "KILLED" or (status == "SURVIVED" and bool(row["waiver"]))
+            passed += int(ok)
+            failed += int(not ok)
             print(f"{status:8s} mutant {row['id']:>3} {row['unit']} {row['file']}:{row['line']} "
                   f"by {row['test']} {note}{' waived: ' + row['waiver'] if row['waiver'] else ''}",
                   flush=True)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def equiv(args):
+    row = next(r for r in read_table() if r["id"] == str(args.id))
+    work = os.path.join(ROOT, "build", "mutants", f"eqy{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        gold = handle.read().split("\n")
+    hits = [i for i, text in enumerate(gold) if text.strip() == row["old"]]
+    if not hits:
+        print("line no longer in the file")
+        return 1
+    gate = list(gold)
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    gate[index] = gate[index][: len(gate[index]) - len(gate[index].lstrip())] + row["new"]
+    for name, text in (("gold.sv", gold), ("gate.sv", gate)):
+        with open(os.path.join(work, name), "w") as handle:
+            handle.write("\n".join(text))
+    others = " ".join(os.path.join(ROOT, f) for f in args.files)
+    script = ""
+    for side in ("gold", "gate"):
+        script += (f"[{side}]\nread_slang -D SYNTHESIS --ignore-assertions {others} {side}.sv --top {args.top}\n"
+                   f"prep -top {args.top}\n\n")
+    script += f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n"
+    with open(os.path.join(work, "mutant.eqy"), "w") as handle:
+        handle.write(script)
+    result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    print(f"mutant {row['id']}: {'proved equivalent' if proved else 'not proved equivalent'} by eqy")
+    return 0 if proved else 1
 
 
 def main():
@@ -179,8 +210,13 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--unit", default="")
     p_run.add_argument("--jobs", type=int, default=4)
+    p_equiv = sub.add_parser("equiv", help="prove a survivor equivalent with eqy")
+    p_equiv.add_argument("id", type=int)
+    p_equiv.add_argument("--top", required=True)
+    p_equiv.add_argument("--depth", type=int, default=4)
+    p_equiv.add_argument("--files", nargs="*", default=[], help="other sources the module needs, packages first")
     args = parser.parse_args()
-    return draw(args) if args.cmd == "draw" else run(args)
+    return {"draw": draw, "run": run, "equiv": equiv}[args.cmd](args)
 
 
 if __name__ == "__main__":
