@@ -81,7 +81,6 @@ module kd_ll_port
 
   assign port_en = ready_en_r && i_rst_n;
   assign o_llo_valid = llo_valid_r && i_rst_n;
-  assign o_llv_valid = verdict_load && port_en;
 
   // ===================== HOLDING REGISTER =====================
   logic hold_valid_r;
@@ -335,6 +334,7 @@ module kd_ll_port
 
   assign sweep_take   = sweep && sweep_pick_valid && !vd_take && vq_empty;
   assign verdict_load = vd_take || vq_pop || sweep_take;
+  assign o_llv_valid = verdict_load && port_en;
   always_comb begin
     if (vd_take) verdict_index = i_vd_index;
     else if (vq_pop) verdict_index = vq_index;

@@ -1,0 +1,281 @@
+Link control, lanes and sideband
+================================
+
+Each adapter has 18 transmit and 18 receive lanes of 32 bits per cycle, a sideband of one byte per cycle
+each way, and a training controller (``kd_train``) that decides what the lanes carry. The lane layer
+(``kd_lane``) stripes beats onto the lanes, mirrors logical lanes onto spares, deskews and maps the receive
+lanes, and finds the flit boundary. These notes give the sideband messages, the training words, the
+bring-up sequence and what happens at a mode switch, a lane repair, a retrain and a link-down.
+
+Lanes
+-----
+
+Logical lane ``l`` carries bits ``[32l +: 32]`` of a beat at x16. At x8 logical lanes 0 to 7 carry the low
+half of the beat in the first cycle and the high half in the second. The transmit lane map gives every
+physical lane a source: a logical lane, or nothing (the lane sends zeros). Physical lanes 0 to 15 normally
+carry logical lanes 0 to 15, and a spare (16 or 17) carries a copy of the logical lane that it stands in for.
+A mirrored logical lane keeps going out on its old lane as well, so the receiver can move over at any flit
+boundary.
+
+The receive side has, per logical lane, a select of one of the 18 deskewed physical lanes. Reversal
+(physical lane ``i`` wired to the peer's lane ``17 - i``) is only a particular select, found in training.
+
+.. list-table:: Receive pipeline (x16)
+   :header-rows: 1
+
+   * - stage
+     - content
+   * - 1
+     - input register of all 18 lanes
+   * - 2
+     - deskew: per lane a delay line of 4 registers and a tap select (0 to 4 cycles)
+   * - 3
+     - lane select, beat assembly, flit-start count; raw beat to the decoder, the link receiver and the LL tap
+
+A word at the receive pins of the latest lane leaves as part of a raw beat 3 cycles later. At x8 the beat
+leaves 3 cycles after its second half. On the transmit side a beat from the encoder is at the pins 2 cycles
+later, and ``o_tx_flit_start`` is high in the cycle in which the first word of a flit is at the pins.
+
+The receive mode changes at a flit boundary. The link receiver names the flit number at which the new mode
+starts (from a control flit whose CRC passed), and the lane layer assembles that flit and all later ones with
+the new width and labels them with the new FEC mode.
+
+Flit alignment
+--------------
+
+Flits start at an agreed boundary after training: the transmitter sends end-of-training words on every lane
+until its first flit, and the first cycle in which no active logical lane carries an end word is the first
+cycle of flit 0. From then on a flit takes 4 cycles at x16 and 8 at x8, and ``o_rx_flit_num`` counts flit
+slots from 0. Because flits follow each other without a gap while the link is up, the boundary never needs
+to be found again.
+
+The lane layer declares the alignment lost after 8 decoder statuses in a row that are uncorrectable, and
+the controller then retrains. With FEC off every status is clean, so a lost alignment shows up instead as
+replays without progress, which end in a retrain requested by the link layer.
+
+Training words
+--------------
+
+During training every transmit lane sends one training word per cycle. The count is common to all lanes
+and increases by one per cycle, so the receiver reads the skew between lanes directly from the counts.
+
+.. list-table:: Training word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [31:24]
+     - code: ``0xC5`` training, ``0x3A`` end of training
+   * - [23:21]
+     - zero
+   * - [20:16]
+     - transmit physical lane, 0 to 17
+   * - [15:8]
+     - count
+   * - [7:0]
+     - check: ``code ^ {lane[2:0], lane} ^ {count[3:0], count[7:4]} ^ 0x96``
+
+A receive lane locks after 8 training words in a row with a correct check, the same lane number and
+counts that increase by one. A stuck lane never locks, because its count does not move.
+
+Sideband
+--------
+
+Messages are 8 bytes long and are sent on 8 consecutive cycles with the valid high, followed by at least
+one idle cycle. A receiver drops a message that is cut short by a low valid or whose CRC fails.
+
+.. list-table:: Sideband message
+   :header-rows: 1
+
+   * - byte
+     - content
+   * - 0
+     - type; bit 7 set marks an acknowledge of the request type in bits [6:0]
+   * - 1
+     - sequence number of the request (an acknowledge echoes it)
+   * - 2 to 6
+     - payload, 40 bits, byte 2 holds bits [7:0]
+   * - 7
+     - CRC-8 (polynomial ``x^8 + x^2 + x + 1``, initial value 0) over bytes 0 to 6
+
+Every request is acknowledged. Only one request is outstanding per direction. A request is sent again after
+512 cycles without its acknowledge, and fails after 8 sends, except the parameter request, which is sent
+again without limit. A request whose sequence number repeats the last one accepted is a duplicate: the
+receiver sends its stored acknowledge again and does not act on it. The parameter request always uses
+sequence 0 and is never treated as a duplicate, because it starts a new exchange.
+
+.. list-table:: Requests and acknowledges
+   :header-rows: 1
+
+   * - type
+     - request payload
+     - acknowledge payload
+   * - ``0x11`` PARAM
+     - [0] leader strap, [3:1] requested mode (``MODE_REQ``), [6:4] capabilities (x8, 8 parity, 16 parity),
+       [15:8] tie-break value
+     - [0] accepted
+   * - ``0x22`` MAP
+     - [17:0] transmit lanes of the peer that the sender cannot receive (bad or retired), in the peer's
+       transmit numbering
+     - none
+   * - ``0x33`` RETRAIN
+     - [0] switch unfinished, [3:1] mode before the switch, [6:4] mode last agreed
+     - the same three fields of the receiver, and [7] set when the receiver was up or retraining
+   * - ``0x44`` SWITCH
+     - [2:0] target mode
+     - [0] accepted, [1] busy, ask again later (clear with [0] clear: lost to the leader)
+   * - ``0x55`` REPAIR
+     - [3:0] logical lane
+     - [0] accepted, [1] spare used (0 for lane 16, 1 for lane 17)
+   * - ``0x66`` DOWN
+     - none
+     - none
+   * - ``0x77`` READY
+     - none (the receiver is configured and looks for the first flit)
+     - none
+
+Leadership is the ``i_leader`` strap. Exactly one adapter should have it set. If both straps are equal,
+the adapter whose tie-break value is larger acts as the leader. Both values come from free-running
+counters, so equal straps are only a fallback.
+
+Bring-up
+--------
+
+Bring-up starts when ``CTRL.LINK_EN`` is set.
+
+1. Parameters: both adapters send PARAM and acknowledge the peer's PARAM. The leader's requested mode is
+   used, or x16 with FEC off if either side lacks a capability it needs.
+2. Lock: all 18 lanes send training words. The controller waits until all 18 receive lanes are locked, or
+   256 cycles after the first lane locked. The first lock shows that the peer trains as well, so a peer that
+   starts late (after a lost acknowledge) does not make good lanes look bad.
+3. Deskew: the counts of the locked lanes are compared. Each locked lane in turn is tried as the latest
+   lane, and the one that brings the most lanes within 4 cycles of it sets the skews. After the delay lines
+   settle, the deskewed counts are checked for 16 cycles. A lane that is not locked, is out of range, or
+   fails the check is bad.
+4. Orientation: a good lane whose training word carries its own number votes for a straight connection, one
+   that carries ``17 - i`` votes for reversal, and the majority wins. Lanes that disagree with it are bad.
+5. Map report: each adapter sends MAP with the peer transmit lanes that it cannot use, translated through
+   the reversal, together with lanes retired by repair since the last bring-up.
+6. Assignment: once both reports are known, both adapters compute the same width and lane assignment for
+   each direction. x16 is used when, in both directions, the bad lanes among 0 to 15 are no more than the
+   good spares. Otherwise x8 is used when the bad lanes among 0 to 7 are no more than the good lanes among
+   8 to 17. Otherwise the bring-up fails and starts again after a pause. Logical lane ``l`` stays on lane
+   ``l`` when that lane is good, and otherwise takes the next free good lane in the order 16, 17, then 15
+   down to 8 (the last ones only at x8). The x16 assignment is kept whenever the lanes allow it, so a later
+   switch to x16 finds every logical lane placed.
+7. Start: the link layer gets ``init``, the receiver starts looking for the end words and sends READY, and
+   the transmitter sends end words for at least 128 cycles and until the peer's READY has arrived, then
+   raises ``tx_en``. The first flit follows the last end word. Waiting for READY matters when one adapter
+   finishes its map exchange much later than the other, for example after a lost acknowledge.
+8. The link is up when the receiver has found flit 0.
+
+The mode of the bring-up, fitted to the lanes, is written back to ``MODE_REQ``, and a write to
+``MODE_REQ`` made before the bring-up does not start a switch afterwards.
+
+Mode switch
+-----------
+
+A write to ``MODE_REQ`` while the link is up sends SWITCH with the new mode. The peer accepts unless it is
+switching already (it answers busy, and the request is sent again 512 cycles later). When both adapters
+have a SWITCH out at once, the leader refuses the follower's request and the follower accepts the
+leader's, dropping its own. Once a switch is agreed, each adapter asks its own transmitter for it
+(``sw_req``). The transmitter runs the control-flit countdown, and the receiver at the far end switches at
+the flit named by the control flits. The switch is finished for an adapter when its transmitter reports
+``sw_done`` and its receiver runs in the new mode. A mode that the peer accepted is written back to
+``MODE_REQ``. A write that asks for the current mode ends at once, and a write asking for x16 when the lanes
+allow only x8 is ignored.
+
+Lane repair
+-----------
+
+The receiver counts corrected symbols per physical lane from the decoder status positions (byte ``b`` of a
+beat rides logical lane ``b/4`` at x16 and ``(b/4) mod 8`` at x8), through the lane map that the flit was
+received with. ``CNT_LANE_ERR`` shows the same counts.
+
+1. A used lane reaches ``REPAIR_THRESH`` (0 turns repair off). The receiver sends REPAIR for the logical lane
+   on it. A repair waits while a mode switch is in progress.
+2. The transmitter mirrors the logical lane onto a free good spare and acknowledges with the spare's number.
+3. The receiver compares the spare with the old lane until 4 equal words in a row arrive (at most 1,024
+   cycles), then moves the logical lane to the spare in the last cycle of a flit. The old lane is retired.
+4. If no spare is free, the transmitter refuses. At x16 the receiver retires the lane and retrains, and the
+   retired lane then counts as bad, which brings the link up at x8 when the lanes allow it. At x8 the lane is
+   left in use.
+
+Retired lanes stay retired through retrains and are cleared by the next bring-up.
+
+Retrain
+-------
+
+A retrain starts on a request of the link layer (replay limit), a lost alignment, ``CTRL.RETRAIN``, a
+repair without a spare, or a RETRAIN request from the peer. The controller pulses ``abort``, lowers
+``tx_en`` and ``rx_en``, sends RETRAIN with its switch state, and runs steps 2 to 8 of the bring-up
+without ``init``. ``link_down`` stays low, so link-layer state survives.
+
+The link comes up in the mode last agreed. When either adapter reports an unfinished switch, the pair of
+modes comes from the adapter that reports it (from the leader when both do), and the link comes up in the
+one of the two modes with the larger slot space. When that is the old mode, both adapters run the switch
+again without a new sideband exchange. When the slot spaces are equal or the new mode has more, the switch
+counts as done.
+
+A retrain that is not up again within 16,384 cycles of its start fails and takes the link down.
+
+Link-down
+---------
+
+The link goes down when ``CTRL.LINK_EN`` is cleared (the adapter also sends DOWN), when DOWN arrives, when
+the peer sends PARAM while the link is up or retraining (the peer has restarted), when a retrain fails, or
+when a sideband request runs out of retries. The controller pulses ``abort``, raises ``link_down`` and
+holds it for a 64-cycle drain. It then waits 256 cycles and, if ``CTRL.LINK_EN`` is still set, starts a new
+bring-up.
+
+Link states
+-----------
+
+.. list-table:: ``STATUS`` link state
+   :header-rows: 1
+
+   * - value
+     - state
+     - meaning
+   * - 0
+     - disabled
+     - ``LINK_EN`` clear, lanes send zeros
+   * - 1
+     - param
+     - parameter exchange
+   * - 2
+     - train
+     - lock, deskew, map report and assignment of a bring-up
+   * - 3
+     - align
+     - end words sent, waiting for flit 0
+   * - 4
+     - up
+     - flits flow
+   * - 5
+     - switch
+     - up, a mode switch is unfinished
+   * - 6
+     - repair
+     - up, a lane repair is in progress
+   * - 7
+     - retrain
+     - any training step of a retrain
+   * - 8
+     - drain
+     - link-down drain
+   * - 9
+     - down
+     - pause before a new bring-up
+
+``link_down`` is high from a link-down until ``tx_en`` rises in the align state of the next bring-up, and
+stays low through a retrain. ``LANE_STATUS`` and ``STATUS.spares`` describe the
+receive side: the bad lanes are receive physical lanes, and a spare entry names the logical lane read from
+the peer's spare transmit lane 16 or 17.
+
+Testbench figures
+-----------------
+
+The lane and training testbench (``dv/unit/train/tb_lane_train.sv``) joins two lane layers and controllers
+through a lane model with 8 cycles of delay, random skew of 0 to 4 cycles per lane, reversal, stuck lanes and
+a 12-cycle sideband. It measures 3 cycles from the receive pins to the raw beat at x16.

@@ -1,0 +1,152 @@
+// Corrected symbols per physical receive lane, and loss of flit alignment.
+module kd_lane_err
+  import kd_pkg::*;
+  import kd_lane_pkg::*;
+(
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_clear,              // not aligned
+    // flit starts and map
+    input  logic                                        i_flit_start,
+    input  logic       [FLIT_HIST_W-1:0]                i_flit_start_num,
+    input  kd_width_e                                   i_flit_start_width,
+    input  logic                                        i_map_epoch,
+    input  kd_rx_sel_t                                  i_rx_sel,
+    // decoder status
+    input  logic                                        i_dec_valid,
+    input  logic                                        i_dec_uncorrectable,
+    input  kd_err_t    [   MAX_ERRS-1:0]                i_dec_errs,
+    input  logic       [FLIT_HIST_W-1:0]                i_dec_flit_num,
+    // results
+    output logic       [  PHY_LANES-1:0][SYM_CNT_W-1:0] o_lane_syms,
+    output logic                                        o_align_lost
+);
+
+  localparam int unsigned HIST = 1 << FLIT_HIST_W;
+  localparam int unsigned LOSS_FLITS = 8;  // uncorrectable flits in a row
+  localparam int unsigned LOSS_W = $clog2(LOSS_FLITS + 1);
+
+  // FLIT HISTORY
+  logic [HIST-1:0] hist_x8_r;
+  logic [HIST-1:0] hist_epoch_r;
+  kd_rx_sel_t [1:0] bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_flit_start) begin
+      hist_x8_r[i_flit_start_num]    <= (i_flit_start_width == WIDTH_X8);
+      hist_epoch_r[i_flit_start_num] <= i_map_epoch;
+    end
+    bank_r[i_map_epoch] <= i_rx_sel;
+  end
+
+  // STAGE 1: LOOK UP THE FLIT
+  logic s1_valid_r;
+  logic s1_x8_r;
+  logic s1_epoch_r;
+  kd_err_t [MAX_ERRS-1:0] s1_errs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_dec_valid && !i_dec_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dec_valid) begin
+      s1_x8_r    <= hist_x8_r[i_dec_flit_num];
+      s1_epoch_r <= hist_epoch_r[i_dec_flit_num];
+      s1_errs_r  <= i_dec_errs;
+    end
+  end
+
+  // STAGE 2: SYMBOLS PER LOGICAL LANE
+  logic s2_valid_r;
+  logic s2_epoch_r;
+  logic [DATA_LANES-1:0][SYM_CNT_W-1:0] log_count;
+  logic [DATA_LANES-1:0][SYM_CNT_W-1:0] s2_count_r;
+
+  // Byte b of a beat rides logical lane b/4 at x16 and (b/4) mod 8 at x8
+  always_comb begin
+    log_count = '0;
+    for (int e = 0; e < MAX_ERRS; e++) begin
+      for (int l = 0; l < DATA_LANES; l++) begin
+        if (s1_errs_r[e].valid) begin
+          if (s1_x8_r ? ({1'b0, s1_errs_r[e].pos[4:2]} == LOG_LANE_W'(l))
+                      : (s1_errs_r[e].pos[5:2] == LOG_LANE_W'(l))) begin
+            log_count[l] = log_count[l] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_count_r <= log_count;
+      s2_epoch_r <= s1_epoch_r;
+    end
+  end
+
+  // STAGE 3: THROUGH THE MAP OF THAT FLIT
+  logic [PHY_LANES-1:0][SYM_CNT_W-1:0] phy_count;
+  kd_rx_sel_t flit_sel;
+
+  assign flit_sel = bank_r[s2_epoch_r];
+
+  always_comb begin
+    phy_count = '0;
+    for (int p = 0; p < PHY_LANES; p++) begin
+      for (int l = 0; l < DATA_LANES; l++) begin
+        if (flit_sel[l] == PHY_LANE_W'(p)) phy_count[p] = phy_count[p] | s2_count_r[l];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lane_syms <= '0;
+    end else begin
+      o_lane_syms <= s2_valid_r ? phy_count : '0;
+    end
+  end
+
+  // ALIGNMENT LOSS
+  logic [LOSS_W-1:0] loss_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      loss_r       <= '0;
+      o_align_lost <= 1'b0;
+    end else begin
+      o_align_lost <= 1'b0;
+      if (i_dec_valid) begin
+        if (!i_dec_uncorrectable) begin
+          loss_r <= '0;
+        end else if (32'(loss_r) == LOSS_FLITS - 1) begin
+          loss_r       <= '0;
+          o_align_lost <= 1'b1;
+        end else begin
+          loss_r <= loss_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(o_lane_syms[0]) <= MAX_ERRS && 32'(o_lane_syms[PHY_LANES-1]) <= MAX_ERRS);
+`endif
+
+endmodule

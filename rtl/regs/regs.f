@@ -1,0 +1,1 @@
+rtl/regs/kd_regs.sv
