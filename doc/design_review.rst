@@ -98,8 +98,8 @@ covering test passes today is in ``known_issues.rst``.
      - Backlogged 4-byte stream packets: one flit carries 27 packets of one channel, needing 27 buffer line
        writes in four cycles against one write per cycle.
      - high
-     - The packer writes at most four lines per class per flit and starts at most one segment per class per
-       beat, and each receive buffer has a small write queue.
+     - The packer writes at most four lines per class per flit and puts at most two fragments of one class in
+       a beat, and each receive buffer has a write queue that takes up to three lines per cycle.
      - ``link_tx_packer``, ``link_rx_msgbuf``
    * - R3
      - Continuous LL traffic during a replay of a flit with bulk in words 1 to 15: every slot inserts an LL

@@ -1,0 +1,81 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets, features not yet built and weaknesses found by
+reasoning or by a probe. Each line gives the reason. A test named here stays in ``dv/tests.list`` and is
+listed in ``dv/known_failures.list``, so it runs in every ``make test`` and its failure is reported without
+failing CI.
+
+Failing tests and missed targets
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - item
+     - reason
+   * - ``link_tx_packer_1ch``
+     - One stream channel alone with 1,024-byte packets reaches 94.8% of the 16-parity slot space against the
+       97% target. The packer placed at most one segment header per class in a beat, which leaves the rest of
+       the beat empty after a packet ends. The specification now allows two fragments of one class in a beat;
+       the packer has not been brought to that rule in this tree.
+   * - Timing at 480 MHz
+     - Measured after synthesis only (``make synth UNIT=...``, slow corner, ideal clock). ``kd_link_tx``
+       misses by about 100 ps on the path from the packer's plan register through the take count into the
+       class queue window. ``kd_rs_dec`` and ``kd_link_rx`` have no timing figure yet. No layout has run
+       for the whole design.
+   * - LL latency at x8
+     - The 14-cycle LL figure is a requirement at x16. At x8 the flit slot is 8 cycles and beat 0 takes
+       two, so the figure is expected to exceed 14. It has not been measured yet.
+
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - item
+     - reason
+   * - ``make coverage``
+     - The coverage target (90% of lines and branches, the test plan's cover points) does not exist yet.
+   * - Retry pipeline model
+     - The second Murphi model, of the retry controller's pipeline cycle by cycle, is not written. The
+       mode-switch model has one direction only, so the rule for a retrain while either direction is still
+       switching is derived, not checked.
+   * - Layout of the whole design
+     - ``make pnr`` runs unit by unit. The whole design is past 40,000 cells and has not been laid out.
+
+Weaknesses found by reasoning or probes
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - item
+     - reason
+   * - LL link-down sweep
+     - After a link-down ``kd_ll_port`` gives pending LL copies an aborted verdict after a fixed 64 cycles,
+       not on a signal that the link layer has drained. A later verdict from the receiver for such a copy is
+       dropped.
+   * - Single-beat AXI writes
+     - The subordinate spends one extra cycle per write burst on its AW descriptor, so single-beat writes
+       run at one per two cycles.
+   * - Link-up edge
+     - The bridges register the link-down level, so a request accepted in the cycle of link-up still gets
+       SLVERR.
+   * - Lost flit alignment
+     - ``kd_train`` detects lost flit alignment only after 8 uncorrectable flits in a row. With FEC off it
+       relies on the replay-limit retrain.
+   * - Retrain during a switch
+     - Each adapter reports one switch-unfinished bit for both its directions, which is more cautious than
+       the model's rule: if all four control flits of a switch to less slot space are lost, the link comes up
+       in the old mode and the switch runs again.
+   * - Leader tie
+     - Equal leader straps are settled by a pseudo-random value; if both values are equal too, neither side
+       yields on a crossing switch. The straps must differ, as the port table says.
+   * - Area
+     - ``kd_crc_fix`` is about 40,000 cells (sixteen parallel table lookups), ``kd_tx_fec`` about 40,000,
+       and each transmit class queue keeps 16 lines of 512 bits in flops with three read ports.

@@ -1,0 +1,71 @@
+# Kitale-D2D
+
+Kitale-D2D is a die-to-die adapter in SystemVerilog. It joins two dies over 16 data lanes and 2 spare lanes
+per direction at 15.36 Gb/s each, on one 480 MHz clock with a 32-bit-per-lane PHY interface. Traffic moves
+in 256-byte flits with run-time Reed-Solomon FEC (off, 8 or 16 parity symbols per codeword), CRC-32 and
+go-back-N replay. The adapter carries an AXI4 subordinate and manager pair, four AXI4-Stream channels and a
+cut-through low-latency (LL) message class whose speculative copy leaves the receiver before FEC and CRC
+finish, followed by a commit or poison verdict.
+
+```
+  AXI4 sub/mgr --+                                                    +--> AXI4 sub/mgr
+  AXI4-Stream ---+--> kd_link_tx --> kd_tx_fec --> kd_lane ==18 lanes==> |
+  LL in ---------+    (class queues,  (CRC-32,     (stripe, map,        |
+                       packer, retry)  RS encoder)  spares)             |
+                                                                        |
+  18 lanes ==> kd_lane --> kd_rs_dec --> kd_link_rx --> class buffers --+--> AXI4-Stream
+               (deskew,  |  (syndromes,   (CRC, sequence, NAK,
+                align)   |   fast path,    segments, LL verdicts)
+                         |   BM, Chien, Forney)
+                         +--> kd_ll_port (LL tap) --> LL out, verdicts
+  kd_train (sideband, training, mode switch, repair)    kd_regs (APB4, counters, interrupt)
+```
+
+## Features
+
+- 16+2 lanes, x16 and x8 widths, lane map and reversal found in training, deskew of up to 4 cycles, spare
+  lanes brought in under traffic.
+- Shortened RS(128, 128-2t) over GF(2^8), two codewords per flit, t = 0, 4 or 8 chosen at run time; a
+  decoder that takes a codeword every two cycles with a direct one- and two-error fast path and pipelined
+  Berlekamp-Massey, Chien and Forney stages.
+- zlib CRC-32, 10-bit sequence numbers, a 64-flit replay buffer, go-back-N on NAK or timeout, cumulative
+  7-bit acks and credits piggybacked on every header.
+- Eight credited bulk classes (four AXI classes, four stream channels), a weighted round robin packer, and
+  LL messages in beat 0 of the next flit.
+- Mode and width switches agreed over the sideband and taken at a flit boundary with four control flits.
+- APB4 registers, interrupt and error counters; the C register map is in `sw/kd_regs.h`.
+
+The specification is in `doc/` (start with `doc/interface.rst`); `doc/known_issues.rst` lists what does
+not work yet.
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with galois, reedsolo and numpy, and
+the OpenROAD flow scripts with ASAP7 for synthesis and layout.
+
+| command | what it does |
+| --- | --- |
+| `make test` | every test in `dv/tests.list` (unit and top level), self-checking, from random initial state |
+| `make test TEST=ll_cut SEED=11` | one test; `PHY_DLY=n` sets the channel delay of top-level tests |
+| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
+| `make mutants` | the drawn RTL faults of the units in `dv/mutants/enabled.list`, each against its test |
+| `make model` | the Murphi models of the replay and mode-switch protocol (rumur; outside CI, about 10 minutes) |
+| `make synth UNIT=kd_rs_dec` | ASAP7 synthesis of one unit or the whole design and slow-corner timing |
+| `make pnr UNIT=kd_regs` | the stock OpenROAD flow through routing for one unit |
+
+CI runs `.ci/run`, which installs the Python packages and runs `make lint`, `make elab`, `make test` and
+`make mutants`.
+
+## Measured results
+
+| figure | value | target | measured by |
+| --- | --- | --- | --- |
+| decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
+| decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
+| receive pins to raw beat 0 at x16 | 3 cycles | 3 (budget) | `make test TEST=lane_train_bringup` |
+| LL take to beat 0 at the packer output | 2 cycles | | `make test TEST=link_tx_packer` |
+| packer slot use, four stream channels, 1,024-byte packets, 16 parity | 97.6% | 97% | `make test TEST=link_tx_packer` |
+| packer slot use, one stream channel | 94.8% | 97% | `make test TEST=link_tx_packer_1ch` (known issue) |
+| LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
+| `kd_tx_fec` worst setup slack after synthesis, slow corner | +141 ps | 0 | `make synth UNIT=kd_tx_fec` |
