@@ -22,6 +22,7 @@ module kd_flit_packer
     input  kd_txq_t      [NUM_CLASSES-1:0]                i_win,
     output logic         [NUM_CLASSES-1:0][          4:0] o_take,
     output logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] o_plan_msg,
+    output logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] o_sent_msg,
     input  kd_msg_desc_t [NUM_CLASSES-1:0]                i_desc0,
     input  kd_msg_desc_t [NUM_CLASSES-1:0]                i_desc1,
 
@@ -130,14 +131,20 @@ module kd_flit_packer
 
   assign switch_now = up_r && (sw_state_r == SW_COUNT) && (sw_count_r == 5'd0);
   assign mode_now = !up_r ? i_mode : (switch_now ? sw_target_r : tx_mode_r);
+  logic big_plan;
+  logic plan_open;
+  logic [WORD_IDX_W-1:0] plan_end;
+
   assign big_distance = sw_seq_r - i_last_acked;
   assign big_acked = (big_distance == '0) || (big_distance > kd_seq_t'(SEQ_WINDOW));
+  assign big_plan = plan_open && (plan_end > min_end(tx_mode_r.fec, sw_target_r.fec));
 
   // SLOT DECISION
   flit_t dec_flit;
   logic take_ll;
   logic reserve_nxt;
-  logic payload;
+  logic plan_ready;
+  logic plan_ready_ll;
   logic [WORD_IDX_W-1:0] pack_end_now;
   logic ctrl_due;
 
@@ -153,7 +160,7 @@ module kd_flit_packer
     reserve_nxt = 1'b0;
     dec_flit.mode = mode_now;
     dec_flit.bulk_end = bulk_end_word(mode_now.fec);
-    dec_flit.pack_end = pack_end_now;
+    dec_flit.pack_end = bulk_end_word(mode_now.fec);
     dec_flit.ctrl_index = ctrl_index_r;
     dec_flit.ctrl_mode = sw_target_r;
     dec_flit.rp_ll = i_rp_ll;
@@ -180,15 +187,18 @@ module kd_flit_packer
     take_ll = i_ll_valid && (dec_flit.kind == FK_NEW || dec_flit.kind == FK_LL_ONLY ||
                              (dec_flit.kind == FK_REPLAY && i_rp_ll));
     dec_flit.ll = take_ll;
-    dec_flit.payload = (dec_flit.kind == FK_NEW) && payload;
-    if (dec_flit.payload) dec_flit.seq = i_next_seq;
+    dec_flit.payload = (dec_flit.kind == FK_NEW) && !i_hold_new && (take_ll ? plan_ready_ll : plan_ready);
+    if (dec_flit.payload) begin
+      dec_flit.seq = i_next_seq;
+      dec_flit.pack_end = plan_end;
+    end
   end
 
   assign o_ll_take = dec && take_ll;
   assign o_ll_block = dec ? reserve_nxt : (up_r && reserved_r);
   assign o_rp_take = dec && (dec_flit.kind == FK_REPLAY);
   assign o_new_valid = dec && dec_flit.payload;
-  assign o_new_end = dec_flit.pack_end;
+  assign o_new_end = plan_end;
   assign o_new_ll = take_ll;
 
   // PLAN STAGE
@@ -212,35 +222,49 @@ module kd_flit_packer
     end
   end
 
-  kd_plan_beat_t plan_r;
-  logic plan_go;
-
-  assign plan_go = p_valid && (p_flit.kind == FK_NEW);
+  kd_plan_beat_t [FLIT_BEATS-1:0] plan;
+  kd_plan_beat_t [FLIT_BEATS-1:0] plan_ll;
 
   kd_pack_plan u_plan (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_init             (i_init),
       .o_plan_msg         (o_plan_msg),
+      .o_sent_msg         (o_sent_msg),
       .i_desc0            (i_desc0),
       .i_desc1            (i_desc1),
       .i_peer_credit_valid(i_peer_credit_valid),
       .i_peer_credit_class(i_peer_credit_class),
       .i_peer_credit_count(i_peer_credit_count),
       .i_wrr_weights      (i_wrr_weights),
-      .i_go               (plan_go),
-      .i_beat             (p_beat),
-      .i_beat0_ll         (take_ll),
-      .i_payload_ok       (!i_hold_new),
-      .i_pack_end         (p_flit.pack_end),
-      .o_payload          (payload),
-      .o_plan             (plan_r),
-      .o_take             (o_take)
+      .i_plan_en          (i_tx_en),
+      .i_pack_end         (pack_end_now),
+      .i_consume          (o_new_valid),
+      .i_consume_ll       (take_ll),
+      .i_consume_x8       (mode_now.width == WIDTH_X8),
+      .o_ready            (plan_ready),
+      .o_ready_ll         (plan_ready_ll),
+      .o_plan_open        (plan_open),
+      .o_plan_end         (plan_end),
+      .o_plan             (plan),
+      .o_plan_ll          (plan_ll)
   );
 
   assign o_rp_rd_en   = p_valid && (p_flit.kind == FK_REPLAY);
   assign o_rp_rd_seq  = p_flit.seq;
   assign o_rp_rd_beat = p_beat;
+
+  // Beat of the plan taken by this flit; beat 0 of a flit with LL has no bulk
+  kd_plan_beat_t plan_sel;
+  logic plan_use;
+
+  assign plan_sel = (p_flit.ll && p_beat != 2'd0) ? plan_ll[p_beat] : plan[p_beat];
+  assign plan_use = p_valid && (p_flit.kind == FK_NEW) && p_flit.payload && plan_sel.valid &&
+      !(p_flit.ll && p_beat == 2'd0);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) o_take[c] = plan_use ? plan_sel.take[c] : 5'd0;
+  end
 
   // SLOT ENGINE STATE
   always_ff @(posedge i_clk) begin
@@ -298,7 +322,9 @@ module kd_flit_packer
           end
         end
         SW_WAIT: begin
-          if (big_acked) sw_state_r <= SW_CTRL;
+          // a plan made before the agreement may still leave packed for the larger space
+          if (o_new_valid && plan_end > pack_end_now) sw_seq_r <= i_next_seq;
+          else if (big_acked && !big_plan) sw_state_r <= SW_CTRL;
         end
         SW_CTRL: begin
           if (dec && dec_flit.kind == FK_CONTROL) begin
@@ -357,6 +383,77 @@ module kd_flit_packer
     end
   end
 
+  // Source of every bulk word, worked out from the plan a cycle ahead
+  typedef enum logic [2:0] {
+    WS_ZERO  = 3'd0,
+    WS_CONT  = 3'd1,
+    WS_HDR1  = 3'd2,
+    WS_DATA1 = 3'd3,
+    WS_HDR2  = 3'd4,
+    WS_DATA2 = 3'd5
+  } word_src_e;
+
+  word_src_e [BEAT_WORDS-1:0] src_kind;
+  logic [BEAT_WORDS-1:0][3:0] src_idx;
+  word_src_e [BEAT_WORDS-1:0] src_kind_r;
+  logic [BEAT_WORDS-1:0][3:0] src_idx_r;
+  kd_seg_hdr_t hdr1_r;
+  kd_seg_hdr_t hdr2_r;
+
+  always_comb begin
+    for (int i = 0; i < BEAT_WORDS; i++) begin
+      src_kind[i] = WS_ZERO;
+      src_idx[i]  = '0;
+      if (plan_use) begin
+        if (5'(i) >= 5'(plan_sel.first) && 5'(i) < 5'(plan_sel.first) + plan_sel.cont_words) begin
+          src_kind[i] = WS_CONT;
+          src_idx[i]  = 4'(i) - plan_sel.first;
+        end
+        if (plan_sel.s1_valid) begin
+          if (4'(i) == plan_sel.s1_pos) begin
+            src_kind[i] = WS_HDR1;
+          end else if (plan_sel.s1_bulk && 5'(i) > 5'(plan_sel.s1_pos) &&
+                       5'(i) <= 5'(plan_sel.s1_pos) + plan_sel.s1_words) begin
+            src_kind[i] = WS_DATA1;
+            src_idx[i]  = 4'(i) - plan_sel.s1_pos - 4'd1 + 4'(plan_sel.s1_base);
+          end
+        end
+        if (plan_sel.s2_valid) begin
+          if (4'(i) == plan_sel.s2_pos) begin
+            src_kind[i] = WS_HDR2;
+          end else if (plan_sel.s2_bulk && 5'(i) > 5'(plan_sel.s2_pos) &&
+                       5'(i) <= 5'(plan_sel.s2_pos) + plan_sel.s2_words) begin
+            src_kind[i] = WS_DATA2;
+            src_idx[i]  = 4'(i) - plan_sel.s2_pos - 4'd1 + 4'(plan_sel.s2_base);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    src_kind_r <= src_kind;
+    src_idx_r  <= src_idx;
+    hdr1_r     <= plan_sel.s1_hdr;
+    hdr2_r     <= plan_sel.s2_hdr;
+  end
+
+  // Class selects of the three fragments, one copy per window word to keep each net small
+  logic [BEAT_WORDS-1:0][NUM_CLASSES-1:0] cont_sel_r;
+  logic [BEAT_WORDS-1:0][NUM_CLASSES-1:0] seg1_sel_r;
+  logic [BEAT_WORDS-1:0][NUM_CLASSES-1:0] seg2_sel_r;
+
+  for (genvar w = 0; w < BEAT_WORDS; w++) begin : g_sel
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cont_sel_r[w][c] <= (plan_sel.cont_cls == 3'(c));
+        seg1_sel_r[w][c] <= (plan_sel.s1_cls == 3'(c));
+        seg2_sel_r[w][c] <= (plan_sel.s2_cls == 3'(c));
+      end
+    end
+  end
+
   // Header word
   logic [2:0] credit_class;
   logic [CREDIT_W-1:0] credit_count;
@@ -401,7 +498,7 @@ module kd_flit_packer
     return kd_word_t'(h);
   endfunction
 
-  // Bulk words from the plan
+  // Bulk words
   typedef logic [BEAT_WORDS-1:0][31:0] words_t;
 
   words_t bulk_words;
@@ -409,32 +506,42 @@ module kd_flit_packer
   words_t seg1_src;
   words_t seg2_src;
 
-  assign cont_src = i_win[plan_r.cont_cls].data;
-  assign seg1_src = i_win[plan_r.seg1.cls].data;
-  assign seg2_src = i_win[plan_r.seg2.cls].data;
+  always_comb begin
+    cont_src = '0;
+    seg1_src = '0;
+    seg2_src = '0;
+    for (int w = 0; w < BEAT_WORDS; w++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cont_src[w] = cont_src[w] | ({32{cont_sel_r[w][c]}} & i_win[c].data[32*w+:32]);
+        seg1_src[w] = seg1_src[w] | ({32{seg1_sel_r[w][c]}} & i_win[c].data[32*w+:32]);
+        seg2_src[w] = seg2_src[w] | ({32{seg2_sel_r[w][c]}} & i_win[c].data[32*w+:32]);
+      end
+    end
+  end
 
   always_comb begin
-    bulk_words = '0;
     for (int i = 0; i < BEAT_WORDS; i++) begin
-      if (5'(i) >= 5'(plan_r.first) && 5'(i) < 5'(plan_r.first) + plan_r.cont_words) begin
-        bulk_words[i] = cont_src[4'(i-32'(plan_r.first))];
+      kd_word_t cont_word;
+      kd_word_t seg1_word;
+      kd_word_t seg2_word;
+      cont_word = '0;
+      seg1_word = '0;
+      seg2_word = '0;
+      for (int w = 0; w < BEAT_WORDS; w++) begin
+        logic hit;
+        hit = (src_idx_r[i] == 4'(w));
+        cont_word = cont_word | ({32{hit}} & cont_src[w]);
+        seg1_word = seg1_word | ({32{hit}} & seg1_src[w]);
+        seg2_word = seg2_word | ({32{hit}} & seg2_src[w]);
       end
-      if (plan_r.seg1.valid) begin
-        if (4'(i) == plan_r.seg1.pos) begin
-          bulk_words[i] = kd_word_t'(plan_r.seg1.hdr);
-        end else if (!plan_r.seg1.is_null && 5'(i) > 5'(plan_r.seg1.pos) &&
-                     5'(i) <= 5'(plan_r.seg1.pos) + plan_r.seg1.words) begin
-          bulk_words[i] = seg1_src[4'(i-32'(plan_r.seg1.pos)-1+32'(plan_r.seg1.base))];
-        end
-      end
-      if (plan_r.seg2.valid) begin
-        if (4'(i) == plan_r.seg2.pos) begin
-          bulk_words[i] = kd_word_t'(plan_r.seg2.hdr);
-        end else if (!plan_r.seg2.is_null && 5'(i) > 5'(plan_r.seg2.pos) &&
-                     5'(i) <= 5'(plan_r.seg2.pos) + plan_r.seg2.words) begin
-          bulk_words[i] = seg2_src[4'(i-32'(plan_r.seg2.pos)-1+32'(plan_r.seg2.base))];
-        end
-      end
+      case (src_kind_r[i])
+        WS_CONT:  bulk_words[i] = cont_word;
+        WS_HDR1:  bulk_words[i] = kd_word_t'(hdr1_r);
+        WS_DATA1: bulk_words[i] = seg1_word;
+        WS_HDR2:  bulk_words[i] = kd_word_t'(hdr2_r);
+        WS_DATA2: bulk_words[i] = seg2_word;
+        default:  bulk_words[i] = '0;
+      endcase
     end
   end
 
@@ -579,9 +686,14 @@ module kd_flit_packer
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid_r && o_mode_r.width == WIDTH_X8 |=> !o_valid_r);
-  a_plan_aligned :
+  a_plan_fits_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new_valid |-> plan_end <= bulk_end_word(
+      mode_now.fec
+  ));
+  a_payload_has_bulk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      plan_r.valid |-> a_valid_r && plan_r.beat == a_beat_r && a_flit_r.kind == FK_NEW);
+      a_valid_r && a_flit_r.kind == FK_NEW && a_flit_r.payload && a_beat_r == (a_flit_r.ll ? 2'd1 : 2'd0)
+      |-> src_kind_r[a_flit_r.ll ? 0 : 1] == WS_HDR1 && hdr1_r.kind[3]);
   a_switch_req_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_req |-> sw_state_r == SW_IDLE);
 `endif

@@ -63,13 +63,14 @@ module kd_link_tx
   kd_txq_t      [NUM_CLASSES-1:0]                win;
   logic         [NUM_CLASSES-1:0][          4:0] take;
   logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] plan_msg;
+  logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] sent_msg;
   kd_msg_desc_t [NUM_CLASSES-1:0]                desc0;
   kd_msg_desc_t [NUM_CLASSES-1:0]                desc1;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     logic [          1:0]      msg_exists;
     logic [          1:0]      msg_done;
-    logic [          1:0][7:0] msg_words;
+    logic [          1:0][MSG_WORDS_W-1:0] msg_words;
     logic [          1:0][1:0] msg_bytes;
     logic [MSG_PTR_W-1:0]      msg_head;
 
@@ -98,7 +99,7 @@ module kd_link_tx
 `ifndef SYNTHESIS
     a_plan_not_behind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        MSG_PTR_W'(plan_msg[c] - msg_head) <= MSG_PTR_W'(MSGQ_DEPTH));
+        MSG_PTR_W'(sent_msg[c] - msg_head) <= MSG_PTR_W'(MSGQ_DEPTH));
 `endif
   end
 
@@ -138,6 +139,7 @@ module kd_link_tx
       .i_win              (win),
       .o_take             (take),
       .o_plan_msg         (plan_msg),
+      .o_sent_msg         (sent_msg),
       .i_desc0            (desc0),
       .i_desc1            (desc1),
       .i_ll_valid         (i_ll_valid),

@@ -3,47 +3,175 @@ package kd_ltx_pkg;
 
   import kd_pkg::*;
 
-  localparam int unsigned MSGQ_DEPTH = 8;
+  localparam int unsigned MSGQ_DEPTH = 16;  // lines per class queue
   localparam int unsigned MSG_PTR_W = $clog2(MSGQ_DEPTH) + 1;
-  localparam int unsigned MAX_SEG_WORDS = 61;
+  localparam int unsigned MSG_WORDS_W = 9;  // words of one message, mod 512
+  localparam int unsigned DEFICIT_W = 12;
+  localparam int unsigned HOLD_W = 2;
 
   // Message descriptor seen by the planner
   typedef struct packed {
-    logic       exists;
-    logic       done;    // message end is queued
-    logic [7:0] words;   // words queued so far, mod 256
-    logic [1:0] bytes;   // bytes in the last word minus one
+    logic                   exists;
+    logic                   done;    // message end is queued
+    logic [MSG_WORDS_W-1:0] words;   // words queued so far
+    logic [1:0]             bytes;   // bytes in the last word minus one
   } kd_msg_desc_t;
 
-  // One segment placed in a beat
+  // Data words a new segment of one class may carry
   typedef struct packed {
-    logic        valid;
-    logic        is_null;
-    logic [2:0]  cls;
-    logic [3:0]  pos;      // header word within the beat
-    logic [4:0]  words;    // data words after the header within this beat
-    logic [4:0]  base;     // window words of this class used earlier in the beat
-    kd_seg_hdr_t hdr;
-  } kd_plan_seg_t;
+    logic [5:0] words;
+    logic       eom;    // the message ends with the last of them
+  } kd_offer_t;
 
-  // Bulk layout of one beat
+  // Words of a message that its queue and credit allow, across flits
   typedef struct packed {
-    logic         valid;
-    logic [1:0]   beat;
-    logic [3:0]   first;       // first bulk word within the beat
-    logic [4:0]   cont_words;  // words of a segment begun in an earlier beat
-    logic [2:0]   cont_cls;
-    kd_plan_seg_t seg1;
-    kd_plan_seg_t seg2;
+    logic [7:0] words;
+    logic       eom;    // the message ends with the last of them
+  } kd_bound_t;
+
+  // Offers of one class: its current message and the one after it
+  typedef struct packed {
+    kd_offer_t  cur;         // in the flit being planned
+    kd_offer_t  fresh;       // in the next flit
+    kd_bound_t  bound;       // queue and credit only, no line budget
+    logic       som;         // the next segment starts the message
+    logic [1:0] bytes;
+    kd_offer_t  next_cur;    // next message, valid when cur ends the current one
+    kd_offer_t  next_fresh;
+    kd_bound_t  next_bound;
+    logic [1:0] next_bytes;
+  } kd_class_offer_t;
+
+  // Second segment of a beat whose offer is settled one cycle later
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] cls;
+    logic       same;      // the class of the first segment, next message
+    logic       crossed;   // a new pass started since
+    kd_offer_t  offer;
+    kd_bound_t  bound;
+    logic [4:0] here;      // data words in its first beat
+    logic [5:0] later;     // data words in later beats
+    logic       capped;    // runs to the packed end
+  } kd_lazy_t;
+
+  // Placement of one beat, applied to the bookkeeping one cycle later
+  typedef struct packed {
+    logic       valid;
+    logic       first;      // first bulk beat of its pass
+    logic       old;        // its pass has ended: its lines count in no flit being planned
+    logic       s1;
+    logic [2:0] s1_cls;
+    logic [5:0] s1_len;
+    logic       s1_eom;
+    logic       s2;
+    logic [2:0] s2_cls;
+    logic [4:0] s2_here;
+    logic [5:0] s2_later;
+    logic       turn_pass;
+    logic [2:0] turn;
+  } kd_pend_t;
+
+  // Beat as planned, before the header and take arithmetic
+  typedef struct packed {
+    logic       valid;
+    logic [3:0] first;
+    logic [4:0] cont_words;
+    logic [2:0] cont_cls;
+    logic       s1_valid;
+    logic       s1_bulk;
+    logic [2:0] s1_cls;
+    logic [3:0] s1_pos;
+    logic [4:0] s1_words;  // data words in this beat
+    logic [5:0] s1_len;    // bulk: data words in all; null: words that follow
+    logic       s1_som;
+    logic       s1_eom;
+    logic [1:0] s1_bytes;
+    logic       s2_valid;
+    logic       s2_bulk;
+    logic [2:0] s2_cls;
+    logic [4:0] s2_here;   // data words in this beat
+    logic [5:0] s2_later;  // data words in later beats
+    logic       s2_som;
+  } kd_raw_beat_t;
+
+  // State of one planning variant
+  typedef struct packed {
+    // beat loop
+    logic                                        cont_valid;
+    logic [2:0]                                  cont_cls;
+    logic [5:0]                                  cont_rem;    // words still to place from this beat on
+    logic [4:0]                                  cont_used;   // of them in this beat
+    logic [3:0]                                  head;        // word of the first header in this beat
+    logic [NUM_CLASSES-1:0][4:0]                 room;        // words from the first header to the beat end
+    logic [NUM_CLASSES-1:0][5:0]                 reach;       // data words after the first header, to the packed end
+    logic [NUM_CLASSES-1:0]                      rotate;      // classes at or after the rotation start
+    logic [2:0]                                  turn;
+    logic [NUM_CLASSES-1:0]                      turn_from;   // classes at or after the turn holder
+    logic                                        first_open;  // no segment placed in this flit yet
+    logic                                        has_bulk;    // the first bulk beat placed a segment
+    logic [NUM_CLASSES-1:0]                      blocked;     // offer settles this cycle
+    logic [NUM_CLASSES-1:0][HOLD_W-1:0]          hold;        // cycles until a refresh is current
+    logic [NUM_CLASSES-1:0]                      touched;     // placed in this pass
+    kd_class_offer_t [NUM_CLASSES-1:0]           offer;
+    kd_lazy_t                                    lazy;
+    // bookkeeping
+    kd_pend_t                                    pend;
+    logic [NUM_CLASSES-1:0][MSG_WORDS_W-1:0]     pos;         // words of the message planned
+    logic [NUM_CLASSES-1:0]                      mid;         // the message has started
+    logic [NUM_CLASSES-1:0][MSG_PTR_W-1:0]       msg;
+    logic [NUM_CLASSES-1:0][2:0]                 lines;       // receive lines written in this flit
+    logic [NUM_CLASSES-1:0][CREDIT_W-1:0]        sent;        // lines started, mod 256
+    logic [NUM_CLASSES-1:0][DEFICIT_W-1:0]       deficit;
+  } kd_var_t;
+
+  // Planned beat as the packer assembles it
+  typedef struct packed {
+    logic                          valid;
+    logic [3:0]                    first;        // first bulk word
+    logic [4:0]                    cont_words;   // words of a segment begun in an earlier beat
+    logic [2:0]                    cont_cls;
+    logic                          s1_valid;     // a header at s1_pos
+    logic                          s1_bulk;
+    logic [2:0]                    s1_cls;
+    logic [3:0]                    s1_pos;
+    logic [4:0]                    s1_words;     // data words in this beat
+    logic [4:0]                    s1_base;      // window words of its class used before it
+    kd_seg_hdr_t                   s1_hdr;
+    logic                          s2_valid;
+    logic                          s2_bulk;
+    logic [2:0]                    s2_cls;
+    logic [3:0]                    s2_pos;
+    logic [4:0]                    s2_words;
+    logic [4:0]                    s2_base;
+    kd_seg_hdr_t                   s2_hdr;
+    logic [NUM_CLASSES-1:0][4:0]   take;
   } kd_plan_beat_t;
 
   // Flit kinds chosen at the slot decision
   typedef enum logic [2:0] {
     FK_NONE    = 3'd0,
-    FK_NEW     = 3'd1,  // payload or idle, packed now
+    FK_NEW     = 3'd1,  // payload or idle
     FK_LL_ONLY = 3'd2,  // idle flit inserted for a waiting LL message
     FK_CONTROL = 3'd3,
     FK_REPLAY  = 3'd4
   } kd_flit_kind_e;
+
+  // Largest offer of a flit that starts fresh, from the queue and credit bound. Five lines would be
+  // written only when the message ends past 64 words from the line start, so such an end is held back.
+  function automatic kd_offer_t fresh_offer(input kd_bound_t bound);
+    kd_offer_t result;
+    if (bound.words > 8'd63) begin
+      result.words = 6'd63;
+      result.eom   = 1'b0;
+    end else if (bound.eom && bound.words > 8'd49) begin
+      result.words = 6'(bound.words - 8'd1);
+      result.eom   = 1'b0;
+    end else begin
+      result.words = 6'(bound.words);
+      result.eom   = bound.eom;
+    end
+    return result;
+  endfunction
 
 endpackage

@@ -1,4 +1,4 @@
-// Bulk segment planner: per-class offers, credit and line accounting, weighted round robin, one beat per call.
+// Bulk planner: plans the next payload flit a slot ahead, with and without an LL message in beat 0.
 module kd_pack_plan
   import kd_pkg::*;
   import kd_ltx_pkg::*;
@@ -9,6 +9,7 @@ module kd_pack_plan
 
     // class queue descriptors
     output logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] o_plan_msg,
+    output logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] o_sent_msg,  // messages of the plan being sent
     input  kd_msg_desc_t [NUM_CLASSES-1:0]                i_desc0,
     input  kd_msg_desc_t [NUM_CLASSES-1:0]                i_desc1,
 
@@ -17,357 +18,346 @@ module kd_pack_plan
     input logic [         2:0] i_peer_credit_class,
     input logic [CREDIT_W-1:0] i_peer_credit_count,
 
-    input logic [31:0] i_wrr_weights,
+    input logic [          31:0] i_wrr_weights,
+    input logic                  i_plan_en,   // the link is up: passes may start
+    input logic [WORD_IDX_W-1:0] i_pack_end,  // packed end for a pass that starts now
 
-    // beat request
-    input  logic                  i_go,
-    input  logic [BEAT_IDX_W-1:0] i_beat,
-    input  logic                  i_beat0_ll,    // LL rides beat 0 of this flit
-    input  logic                  i_payload_ok,  // with beat 0: bulk may start a payload flit
-    input  logic [WORD_IDX_W-1:0] i_pack_end,    // last bulk word of this flit
-    output logic                  o_payload,     // with beat 0: the flit carries bulk
+    // slot decision
+    input  logic                  i_consume,     // a payload flit takes the plan
+    input  logic                  i_consume_ll,  // it carries an LL message
+    input  logic                  i_consume_x8,  // its slot lasts eight cycles
+    output logic                  o_ready,       // the plan without LL has bulk and may be taken
+    output logic                  o_ready_ll,    // the same with LL in beat 0
+    output logic                  o_plan_open,   // the current plan has not been taken
+    output logic [WORD_IDX_W-1:0] o_plan_end,
 
-    // plan of the beat requested in the previous cycle
-    output kd_plan_beat_t                        o_plan,
-    output logic          [NUM_CLASSES-1:0][4:0] o_take
+    output kd_plan_beat_t [FLIT_BEATS-1:0] o_plan,
+    output kd_plan_beat_t [FLIT_BEATS-1:0] o_plan_ll
 );
 
   localparam int unsigned NC = NUM_CLASSES;
-  localparam int unsigned TOUCH_CYCLES = 2;  // cycles until a placement shows in the offers
-  localparam int unsigned DEFICIT_W = 12;
-  localparam int unsigned QUANTUM_SHIFT = 6;  // 64 words per unit of weight
-  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -1024;
 
-  typedef logic [WORD_IDX_W:0] pos_t;  // flit word index with room for one overflow bit
+  // PASS CONTROL
+  // A pass plans one beat per cycle. After a plan is taken the next pass starts so that its
+  // third beat falls on the next slot decision. A pass starts only while the link is up, so that
+  // its packed end is that of the mode in force.
+  localparam int unsigned COPIES = 16;
 
-  // CLASS STATE
-  // Updated one cycle after the beat that placed the words, from the registered plan.
-  logic [NC-1:0][MSG_PTR_W-1:0] msg_r;  // message being planned
-  logic [NC-1:0][7:0] done_words_r;  // words of it already planned, mod 256
-  logic [NC-1:0][2:0] lines_r;  // receive lines completed in this flit
-  logic [NC-1:0][CREDIT_W-1:0] sent_r;  // lines started, mod 256
-  logic [NC-1:0][CREDIT_W-1:0] freed_r;  // peer's freed lines, mod 256
-  logic [NC-1:0][DEFICIT_W-1:0] deficit_r;
+  logic pass_run_r;
+  logic [BEAT_IDX_W-1:0] pass_beat_r;
+  logic [WORD_IDX_W-1:0] pass_end_r;
+  logic consumed_r;
+  logic take_ll_r;
+  logic [2:0] restart_cnt_r;
+  logic init_r;
+  logic restart;
 
-  assign o_plan_msg = msg_r;
+  kd_var_t var_r;
+  kd_var_t var_ll_r;
 
-  // OFFER STAGE
-  logic [NC-1:0][5:0] offer_words_r;
-  logic [NC-1:0] offer_eom_r;
-  logic [NC-1:0] offer_som_r;
-  logic [NC-1:0][1:0] offer_bytes_r;
-  logic [NC-1:0][5:0] next_words_r;  // next message, valid when the offer ends this one
-  logic [NC-1:0] next_eom_r;
-  logic [NC-1:0][1:0] next_bytes_r;
-  logic fresh_flit;
+  // Whether a pass starts at the end of the next cycle, known a cycle ahead so that the state
+  // selects can come from registers. The link-up condition is applied when it is used.
+  logic consumed_nxt;
+  logic [2:0] restart_cnt_nxt;
+  logic run_nxt;
+  logic restart_pre;
+  logic restart_ll_pre;
+  logic restart_pre_r;
 
-  // Largest segment that the queue, credit and line limits allow
-  function automatic logic [5:0] seg_limit(input logic [7:0] queued, input logic msg_done,
-                                           input logic [3:0] offset, input logic [7:0] credit_lines,
-                                           input logic [2:0] budget, output logic eom);
-    logic [6:0] credit_words;
-    logic [6:0] cap;
-    logic [6:0] line_cap;
-    logic [7:0] eom_cap;
-    logic [5:0] words;
-    if (credit_lines >= 8'd4) credit_words = 7'd63;
-    else
-      credit_words = 7'({credit_lines[1:0], 4'd0}) + ((offset != 4'd0) ? 7'(5'd16 - 5'(offset)) : 7'd0);
-    line_cap = 7'({budget, 4'd0}) + 7'd15 - 7'(offset);
-    eom_cap = 8'({budget, 4'd0}) - 8'(offset);
-    cap = 7'(MAX_SEG_WORDS);
-    if (credit_words < cap) cap = credit_words;
-    if (line_cap < cap) cap = line_cap;
-    eom = 1'b0;
-    if (msg_done && queued <= 8'(cap) && queued != 8'd0) begin
-      if (!eom_cap[7] && queued <= eom_cap) begin
-        words = 6'(queued);
-        eom   = 1'b1;
-      end else begin
-        words = 6'(queued) - 6'd1;
-      end
-    end else if (queued < 8'(cap)) begin
-      words = 6'(queued);
-    end else begin
-      words = 6'(cap);
+  assign restart = restart_pre_r && i_plan_en && !init_r;
+
+  always_comb begin
+    consumed_nxt = (consumed_r && !restart) || i_consume;
+    restart_cnt_nxt = i_consume ? (i_consume_x8 ? 3'd4 : 3'd0) :
+        ((restart_cnt_r != 3'd0) ? restart_cnt_r - 3'd1 : 3'd0);
+    run_nxt = restart || (pass_run_r && pass_beat_r != 2'd3);
+    restart_pre = i_init ? 1'b0 :
+        (consumed_nxt ? (restart_cnt_nxt == 3'd0) : (!run_nxt && !(var_r.has_bulk && !restart)));
+    restart_ll_pre = consumed_nxt && (i_consume ? i_consume_ll : take_ll_r);
+    if (init_r) begin
+      restart_pre = 1'b0;
+      restart_ll_pre = 1'b0;
     end
-    return words;
-  endfunction
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offer_words_r <= '0;
-      offer_eom_r   <= '0;
-      offer_som_r   <= '0;
-      offer_bytes_r <= '0;
-      next_words_r  <= '0;
-      next_eom_r    <= '0;
-      next_bytes_r  <= '0;
+      pass_run_r <= 1'b0;
+      pass_beat_r <= '0;
+      pass_end_r <= '0;
+      consumed_r <= 1'b0;
+      take_ll_r <= 1'b0;
+      restart_cnt_r <= '0;
+      init_r <= 1'b0;
+      restart_pre_r <= 1'b0;
     end else begin
-      for (int c = 0; c < NC; c++) begin
-        logic [7:0] queued;
-        logic [3:0] offset;
-        logic [7:0] credit_lines;
-        logic [2:0] budget;
-        logic [5:0] words;
-        logic eom;
-        logic [3:0] span_lines;
-        logic [7:0] new_lines;
-        logic [7:0] next_credit;
-        logic [2:0] next_budget;
-        logic [5:0] next_words;
-        logic next_eom;
-        queued = i_desc0[c].exists ? i_desc0[c].words - done_words_r[c] : 8'd0;
-        offset = done_words_r[c][3:0];
-        credit_lines = class_buf_lines(kd_class_e'(c)) - (sent_r[c] - freed_r[c]);
-        budget = fresh_flit ? 3'd4 : 3'd4 - lines_r[c];
-        words = seg_limit(queued, i_desc0[c].done, offset, credit_lines, budget, eom);
-        offer_words_r[c] <= words;
-        offer_eom_r[c]   <= eom;
-        offer_som_r[c]   <= (done_words_r[c] == 8'd0);
-        offer_bytes_r[c] <= i_desc0[c].bytes;
-
-        // state after this offer is placed whole with its end of message
-        span_lines = 4'((8'(offset) + queued + 8'd15) >> 4);
-        new_lines = 8'(span_lines) - ((offset != 4'd0) ? 8'd1 : 8'd0);
-        next_credit = credit_lines - new_lines;
-        next_budget = budget - 3'(span_lines);
-        next_words = seg_limit(
-          i_desc1[c].exists ? i_desc1[c].words : 8'd0,
-          i_desc1[c].done,
-          4'd0,
-          next_credit,
-          next_budget,
-          next_eom
-        );
-        next_words_r[c] <= eom ? next_words : 6'd0;
-        next_eom_r[c]   <= eom && next_eom;
-        next_bytes_r[c] <= i_desc1[c].bytes;
+      init_r <= i_init;
+      restart_pre_r <= restart_pre;
+      consumed_r <= consumed_nxt;
+      restart_cnt_r <= restart_cnt_nxt;
+      if (i_consume) take_ll_r <= i_consume_ll;
+      if (restart) begin
+        pass_run_r  <= 1'b1;
+        pass_beat_r <= '0;
+        pass_end_r  <= i_pack_end;
+      end else if (pass_run_r) begin
+        if (pass_beat_r == 2'd3) pass_run_r <= 1'b0;
+        else pass_beat_r <= pass_beat_r + 2'd1;
+      end
+      if (init_r) begin
+        pass_run_r <= 1'b0;
+        consumed_r <= 1'b0;
       end
     end
   end
 
-  // EFFECTIVE OFFERS
-  // A class placed in the last two cycles is not yet in the offer stage; it uses what the
-  // placement left of its offer instead (nothing where that is not known in time).
-  logic [NC-1:0][1:0] age_r;
-  logic [NC-1:0][5:0] cand_words_r;
-  logic [NC-1:0] cand_eom_r;
-  logic [NC-1:0] cand_som_r;
-  logic [NC-1:0][1:0] cand_bytes_r;
-
-  logic [NC-1:0][5:0] eff_words;
-  logic [NC-1:0] eff_eom;
-  logic [NC-1:0] eff_som;
-  logic [NC-1:0][1:0] eff_bytes;
-
-  always_comb begin
-    for (int c = 0; c < NC; c++) begin
-      if (age_r[c] != 2'd0) begin
-        eff_words[c] = cand_words_r[c];
-        eff_eom[c]   = cand_eom_r[c];
-        eff_som[c]   = cand_som_r[c];
-        eff_bytes[c] = cand_bytes_r[c];
-      end else begin
-        eff_words[c] = offer_words_r[c];
-        eff_eom[c]   = offer_eom_r[c];
-        eff_som[c]   = offer_som_r[c];
-        eff_bytes[c] = offer_bytes_r[c];
-      end
-    end
-  end
+  logic avail;
+  assign avail = (!pass_run_r || pass_beat_r[1]) && !consumed_r;
+  assign o_ready = avail && var_r.has_bulk;
+  // a pass whose variant without LL is empty starts again at once, so its other variant is not offered
+  assign o_ready_ll = avail && var_ll_r.has_bulk && var_r.has_bulk;
+  assign o_plan_open = !consumed_r;
+  assign o_plan_end = pass_end_r;
 
   // BEAT GEOMETRY
-  logic flit_active_r;
-  logic cont_valid_r;
-  pos_t cont_end_r;  // last word of the segment that runs into later beats
-  logic [2:0] cont_cls_r;
-  logic [WORD_IDX_W-1:0] pack_end_r;
-  logic [WORD_IDX_W-1:0] pack_end;
-  pos_t first;
-  pos_t last;
-  logic beat_bulk;
-  logic cont_full;
-  logic cont_here;
-  pos_t p1;
-  logic [4:0] cont_take;
-  pos_t to_last;  // data words after a header at p1 up to the beat end
-  pos_t room1;  // data words after a header at p1 up to the flit end
-  logic open1;
-
-  assign pack_end = (i_beat == 2'd0) ? i_pack_end : pack_end_r;
-  assign first = (i_beat == 2'd0) ? pos_t'(1) : pos_t'({i_beat, 4'd0});
-  assign last = (i_beat == 2'd3) ? pos_t'(pack_end) : pos_t'({i_beat, 4'hF});
-
-  always_comb begin
-    if (i_beat == 2'd0) o_payload = i_payload_ok && (|eff_words);
-    else o_payload = flit_active_r;
-  end
-
-  assign beat_bulk = o_payload && !(i_beat == 2'd0 && i_beat0_ll);
-  assign cont_full = cont_valid_r && (cont_end_r >= last);
-  assign cont_here = cont_valid_r && (cont_end_r[5:4] == i_beat) && !cont_full;
-  assign p1 = cont_full ? last + pos_t'(1) : (cont_here ? cont_end_r + pos_t'(1) : first);
-  assign cont_take = cont_full ? 5'(last - first) + 5'd1 : (cont_here ? 5'(cont_end_r - first) + 5'd1 : 5'd0);
-  assign to_last = last - p1;
-  assign room1 = pos_t'(pack_end) - p1;
-  assign open1 = beat_bulk && !cont_full;
-
-  // PER-CLASS FIRST SEGMENT
-  // Every quantity a class would have as the first segment is formed for all classes at once,
-  // and the pick only selects, to keep the beat loop short.
-  pos_t [NC-1:0] sum1;
-  logic [NC-1:0] capped1;
-  logic [NC-1:0][5:0] len1_c;
-  pos_t [NC-1:0] end1_c;
-  logic [NC-1:0] reach1_c;
-  logic [NC-1:0][4:0] words1_c;
-  logic [NC-1:0][5:0] left1_c;
-  logic [NC-1:0] elig1;
-  logic [NC-1:0] elig2;
-  pos_t need2_max;
-
-  assign need2_max = to_last - pos_t'(2);
-
-  always_comb begin
-    for (int c = 0; c < NC; c++) begin
-      sum1[c] = p1 + pos_t'(eff_words[c]);
-      capped1[c] = sum1[c] > pos_t'(pack_end);
-      len1_c[c] = capped1[c] ? 6'(room1) : eff_words[c];
-      end1_c[c] = capped1[c] ? pos_t'(pack_end) : sum1[c];
-      reach1_c[c] = sum1[c] >= last;
-      words1_c[c] = reach1_c[c] ? 5'(to_last) : 5'(eff_words[c]);
-      left1_c[c] = capped1[c] ? 6'(sum1[c] - pos_t'(pack_end)) : 6'd0;
-      elig1[c] = (eff_words[c] != 6'd0) && (room1 != '0);
-      // the second segment fills the beat exactly and never ends its message there
-      elig2[c] = (eff_words[c] != 6'd0) && (pos_t'(eff_words[c]) > need2_max);
-    end
-  end
-
-  // ROUND ROBIN PICKS
-  // Deficit round robin in words: the turn holder gets the first segment of each flit until its
-  // deficit is spent, and every class is charged for all words it places.
-  logic [2:0] turn_r;
-  logic [2:0] rotate_r;
-  logic first_open_r;  // the first segment of this flit is still to be placed
-  logic first_open;
-  logic [2:0] start1;
-
-  function automatic logic [3:0] weight(input logic [31:0] weights, input logic [2:0] cls);
-    logic [3:0] w;
-    w = weights[4*cls+:4];
-    return (w == 4'd0) ? 4'd1 : w;
+  function automatic logic [4:0] beat_words(input logic [1:0] beat, input logic [WORD_IDX_W-1:0] pack_end);
+    case (beat)
+      2'd0: return 5'd15;
+      2'd3: return 5'(pack_end - 6'd47);
+      default: return 5'd16;
+    endcase
   endfunction
 
-  // First requester at or after start, in rotation
-  function automatic logic [3:0] pick(input logic [NC-1:0] req, input logic [2:0] start);
-    logic [2*NC-1:0] doubled;
-    logic [3:0] result;
-    doubled = {req, req} >> start;
-    result  = 4'b1000;
-    for (int i = NC - 1; i >= 0; i--) begin
-      if (doubled[i]) result = {1'b0, 3'(32'(start) + i)};
-    end
-    return result;
+  function automatic logic [3:0] beat_first(input logic [1:0] beat);
+    return (beat == 2'd0) ? 4'd1 : 4'd0;
   endfunction
 
-  assign first_open = (i_beat == 2'd0) ? 1'b1 : first_open_r;
-  assign start1 = first_open ? turn_r : rotate_r;
-
-  logic [3:0] pick1;
-  logic [3:0] pick2;
-  logic have1;
-  logic [2:0] cls1;
-  logic [NC-1:0] not1;
-  logic [5:0] len1;
-  pos_t end1;
-  logic reach1;
-  logic eom1;
-  logic [4:0] words1;
-  logic open2;
-  logic have2;
-  logic [2:0] cls2;
-  pos_t p2;
-  logic [4:0] words2;
-
-  assign pick1 = pick(elig1, start1);
-  assign have1 = open1 && !pick1[3];
-  assign cls1  = pick1[2:0];
-  always_comb begin
-    for (int c = 0; c < NC; c++) not1[c] = (3'(c) != cls1);
-  end
-  // classes before the first pick in rotation are not eligible at all, so one start serves both
-  assign pick2 = pick(elig2 & not1, start1);
-
-  assign len1 = len1_c[cls1];
-  assign end1 = end1_c[cls1];
-  assign reach1 = reach1_c[cls1];
-  assign eom1 = eff_eom[cls1] && !capped1[cls1];
-  assign words1 = words1_c[cls1];
-
-  assign p2 = end1 + pos_t'(1);
-  assign words2 = 5'(last - p2);
-  assign open2 = have1 && !reach1;
-  assign have2 = open2 && !pick2[3] && (words2 != 5'd0);
-  assign cls2 = pick2[2:0];
-
-  // PLAN REGISTER
   typedef struct packed {
-    logic       valid;
-    logic [1:0] beat;
-    logic [3:0] first;
-    logic [4:0] cont_words;
-    logic [2:0] cont_cls;
-    logic       seg1_valid;
-    logic       seg1_bulk;
-    logic [2:0] seg1_cls;
-    logic [3:0] seg1_pos;
-    logic [5:0] seg1_len;    // bulk: data words; null: words that follow
-    logic [4:0] seg1_words;  // data words within this beat
-    logic       seg1_som;
-    logic       seg1_eom;
-    logic [1:0] seg1_bytes;
-    logic       seg2_valid;
-    logic       seg2_bulk;
-    logic [2:0] seg2_cls;
-    logic [3:0] seg2_pos;
-    logic [4:0] seg2_words;
-    logic       seg2_som;
-  } raw_plan_t;
+    logic [4:0]      words;
+    logic [2:0][5:0] later;
+    logic [1:0]      left;
+    logic [3:0]      next_first;
+    logic [4:0]      next_words;
+    logic [5:0]      next_reach;
+  } geo_t;
 
-  raw_plan_t raw;
-  raw_plan_t raw_r;
+  // Geometry of the beat planned in the next cycle, registered once per variant
+  logic [BEAT_IDX_W-1:0] beat_nxt;
+  logic [WORD_IDX_W-1:0] end_nxt;
+  geo_t geo_nxt;
+  geo_t geo_r;
+  geo_t geo_ll_r;
 
   always_comb begin
-    raw = '0;
-    raw.valid = i_go && beat_bulk;
-    raw.beat = i_beat;
-    raw.first = first[3:0];
-    raw.cont_words = (i_go && beat_bulk) ? cont_take : 5'd0;
-    raw.cont_cls = cont_cls_r;
-    raw.seg1_valid = i_go && open1;
-    raw.seg1_bulk = have1;
-    raw.seg1_cls = cls1;
-    raw.seg1_pos = p1[3:0];
-    raw.seg1_len = have1 ? len1 : 6'(to_last);
-    raw.seg1_words = have1 ? words1 : 5'(to_last);
-    raw.seg1_som = eff_som[cls1];
-    raw.seg1_eom = eom1;
-    raw.seg1_bytes = eff_bytes[cls1];
-    raw.seg2_valid = i_go && open2;
-    raw.seg2_bulk = have2;
-    raw.seg2_cls = cls2;
-    raw.seg2_pos = p2[3:0];
-    raw.seg2_words = words2;
-    raw.seg2_som = eff_som[cls2];
+    logic [1:0] following;
+    beat_nxt = restart ? 2'd0 : ((pass_run_r && pass_beat_r != 2'd3) ? pass_beat_r + 2'd1 : pass_beat_r);
+    end_nxt = restart ? i_pack_end : pass_end_r;
+    following = beat_nxt + 2'd1;
+    geo_nxt.words = beat_words(beat_nxt, end_nxt);
+    geo_nxt.left = 2'd3 - beat_nxt;
+    geo_nxt.next_first = beat_first(following);
+    geo_nxt.next_words = beat_words(following, end_nxt);
+    geo_nxt.next_reach = end_nxt - {following, 4'd0} - 6'(beat_first(following));
+    for (int j = 1; j <= 3; j++) begin
+      logic [5:0] sum;
+      sum = '0;
+      for (int b = 1; b <= 3; b++) begin
+        if (b <= j && 32'(beat_nxt) + b <= 3) begin
+          sum = sum + ((32'(beat_nxt) + b == 3) ? 6'(end_nxt - 6'd47) : 6'd16);
+        end
+      end
+      geo_nxt.later[j-1] = sum;
+    end
   end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) geo_r <= '0;
+    else geo_r <= geo_nxt;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) geo_ll_r <= '0;
+    else geo_ll_r <= geo_nxt;
+  end
+
+  // OFFER REFRESH
+  // Computed from the bookkeeping of the variant without LL. From the third beat of a pass on, the
+  // results are used in the next flit and take its whole line budget.
+  logic [NC-1:0][CREDIT_W-1:0] freed_r;
+  kd_class_offer_t [NC-1:0] ref_offer;
+  logic ref_fresh;
+
+  assign ref_fresh = !pass_run_r || pass_beat_r[1];
+  assign o_plan_msg = var_r.msg;
+
+  kd_pack_offer u_offer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_desc0(i_desc0),
+      .i_desc1(i_desc1),
+      .i_pos  (var_r.pos),
+      .i_mid  (var_r.mid),
+      .i_lines(var_r.lines),
+      .i_sent (var_r.sent),
+      .i_freed(freed_r),
+      .i_fresh(ref_fresh),
+      .o_offer(ref_offer)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) raw_r <= '0;
-    else raw_r <= raw;
+    if (!i_rst_n) begin
+      freed_r <= '0;
+    end else begin
+      if (i_peer_credit_valid) freed_r[i_peer_credit_class] <= i_peer_credit_count;
+      if (init_r) freed_r <= '0;
+    end
   end
 
-  // PLAN OUT
+  // VARIANTS
+  // The variant with LL plans from the second beat on. It takes a refresh only for classes that
+  // neither variant has placed in this pass, because the refresh follows the other's bookkeeping.
+  kd_var_t next;
+  kd_var_t next_ll;
+  kd_raw_beat_t raw;
+  kd_raw_beat_t raw_ll;
+  logic step;
+  logic step_ll;
+
+  assign step = pass_run_r;
+  assign step_ll = pass_run_r && (pass_beat_r != 2'd0);
+
+  kd_pack_beat u_beat (
+      .i_state     (var_r),
+      .i_step      (step),
+      .i_first_bulk(pass_beat_r == 2'd0),
+      .i_words     (geo_r.words),
+      .i_later     (geo_r.later),
+      .i_beats_left(geo_r.left),
+      .i_next_first(geo_r.next_first),
+      .i_next_words(geo_r.next_words),
+      .i_next_reach(geo_r.next_reach),
+      .i_ref       (ref_offer),
+      .i_ref_ok    ('1),
+      .i_weights   (i_wrr_weights),
+      .o_next      (next),
+      .o_raw       (raw)
+  );
+
+  kd_pack_beat u_beat_ll (
+      .i_state     (var_ll_r),
+      .i_step      (step_ll),
+      .i_first_bulk(pass_beat_r == 2'd1),
+      .i_words     (geo_ll_r.words),
+      .i_later     (geo_ll_r.later),
+      .i_beats_left(geo_ll_r.left),
+      .i_next_first(geo_ll_r.next_first),
+      .i_next_words(geo_ll_r.next_words),
+      .i_next_reach(geo_ll_r.next_reach),
+      .i_ref       (ref_offer),
+      .i_ref_ok    (~(var_r.touched | var_ll_r.touched)),
+      .i_weights   (i_wrr_weights),
+      .o_next      (next_ll),
+      .o_raw       (raw_ll)
+  );
+
+  // Start state of a new flit from the end state of the one taken
+  function automatic kd_var_t new_pass(input kd_var_t s, input logic [WORD_IDX_W-1:0] pack_end,
+                                       input logic stale, input logic fresh_credit);
+    kd_var_t r;
+    r = s;
+    r.cont_valid = 1'b0;
+    r.cont_used = '0;
+    r.head = 4'd1;
+    r.first_open = 1'b1;
+    r.has_bulk = 1'b0;
+    r.touched = '0;
+    r.pend.old = 1'b1;
+    if (r.lazy.valid) r.lazy.crossed = 1'b1;
+    for (int c = 0; c < NC; c++) begin
+      r.room[c] = 5'd15;
+      r.reach[c] = pack_end - 6'd1;
+      r.offer[c].cur = s.offer[c].fresh;
+      r.offer[c].next_cur = s.offer[c].next_fresh;
+      r.lines[c] = '0;
+      if (stale) r.hold[c] = HOLD_W'(2);
+      if (fresh_credit) begin
+        r.sent[c] = '0;
+        r.offer[c] = '0;
+        r.hold[c] = HOLD_W'(2);
+      end
+    end
+    return r;
+  endfunction
+
+  // At init the queues are empty, so no plan is lost and credit starts full. The state selects
+  // reach about 1,700 bits, so each slice of the state has its own copy of them.
+  localparam int unsigned VAR_W = $bits(kd_var_t);
+  localparam int unsigned SLICE_W = (VAR_W + COPIES - 1) / COPIES;
+
+  typedef logic [VAR_W-1:0] var_bits_t;
+
+  var_bits_t next_bits;
+  var_bits_t next_ll_bits;
+  var_bits_t start_bits;
+  var_bits_t start_ll_bits;
+  var_bits_t init_bits;
+  var_bits_t var_bits_r;
+  var_bits_t var_ll_bits_r;
+  logic [COPIES-1:0] restart_copy_r;
+  logic [COPIES-1:0] restart_ll_copy_r;
+  logic [COPIES-1:0] init_copy_r;
+
+  assign next_bits = var_bits_t'(next);
+  assign next_ll_bits = var_bits_t'(next_ll);
+  assign start_bits = var_bits_t'(new_pass(next, i_pack_end, 1'b0, 1'b0));
+  assign start_ll_bits = var_bits_t'(new_pass(next_ll, i_pack_end, 1'b1, 1'b0));
+  assign init_bits = var_bits_t'(new_pass(next, i_pack_end, 1'b1, 1'b1));
+
+  for (genvar k = 0; k < COPIES; k++) begin : g_slice
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        restart_copy_r[k] <= 1'b0;
+        restart_ll_copy_r[k] <= 1'b0;
+        init_copy_r[k] <= 1'b0;
+      end else begin
+        restart_copy_r[k] <= restart_pre;
+        restart_ll_copy_r[k] <= restart_ll_pre;
+        init_copy_r[k] <= i_init;
+      end
+    end
+
+    localparam int unsigned LO = k * SLICE_W;
+    localparam int unsigned W = (LO + SLICE_W > VAR_W) ? VAR_W - LO : SLICE_W;
+    logic go;
+    assign go = restart_copy_r[k] && i_plan_en && !init_copy_r[k];
+
+    // kept whole, so that the per-class copies of the beat room stay apart
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        var_bits_r[LO+:W] <= '0;
+        var_ll_bits_r[LO+:W] <= '0;
+      end else if (init_copy_r[k]) begin
+        var_bits_r[LO+:W] <= init_bits[LO+:W];
+        var_ll_bits_r[LO+:W] <= init_bits[LO+:W];
+      end else if (go) begin
+        var_bits_r[LO+:W] <= restart_ll_copy_r[k] ? start_ll_bits[LO+:W] : start_bits[LO+:W];
+        var_ll_bits_r[LO+:W] <= restart_ll_copy_r[k] ? start_ll_bits[LO+:W] : start_bits[LO+:W];
+      end else begin
+        var_bits_r[LO+:W] <= next_bits[LO+:W];
+        var_ll_bits_r[LO+:W] <= next_ll_bits[LO+:W];
+      end
+    end
+  end
+
+  assign var_r = kd_var_t'(var_bits_r);
+  assign var_ll_r = kd_var_t'(var_ll_bits_r);
+  assign o_sent_msg = (consumed_r && take_ll_r) ? var_ll_r.msg : var_r.msg;
+
+  // PLAN REGISTERS
   function automatic kd_seg_hdr_t bulk_hdr(input logic [2:0] cls, input logic som, input logic eom,
                                            input logic [5:0] words, input logic [1:0] bytes);
     kd_seg_hdr_t h;
@@ -387,248 +377,98 @@ module kd_pack_plan
     return h;
   endfunction
 
-  always_comb begin
-    o_plan = '0;
-    o_plan.valid = raw_r.valid;
-    o_plan.beat = raw_r.beat;
-    o_plan.first = raw_r.first;
-    o_plan.cont_words = raw_r.cont_words;
-    o_plan.cont_cls = raw_r.cont_cls;
-
-    o_plan.seg1.valid = raw_r.seg1_valid;
-    o_plan.seg1.is_null = !raw_r.seg1_bulk;
-    o_plan.seg1.cls = raw_r.seg1_cls;
-    o_plan.seg1.pos = raw_r.seg1_pos;
-    o_plan.seg1.words = raw_r.seg1_words;
-    o_plan.seg1.base = (raw_r.seg1_cls == raw_r.cont_cls) ? raw_r.cont_words : 5'd0;
-    o_plan.seg1.hdr = raw_r.seg1_bulk ?
-        bulk_hdr(raw_r.seg1_cls, raw_r.seg1_som, raw_r.seg1_eom, raw_r.seg1_len, raw_r.seg1_bytes) :
-        null_hdr(raw_r.seg1_len);
-
-    o_plan.seg2.valid = raw_r.seg2_valid;
-    o_plan.seg2.is_null = !raw_r.seg2_bulk;
-    o_plan.seg2.cls = raw_r.seg2_cls;
-    o_plan.seg2.pos = raw_r.seg2_pos;
-    o_plan.seg2.words = raw_r.seg2_words;
-    o_plan.seg2.base = (raw_r.seg2_cls == raw_r.cont_cls) ? raw_r.cont_words : 5'd0;
-    o_plan.seg2.hdr = raw_r.seg2_bulk ?
-        bulk_hdr(raw_r.seg2_cls, raw_r.seg2_som, 1'b0, 6'(raw_r.seg2_words), 2'd0) :
-        null_hdr(6'(raw_r.seg2_words));
-
+  function automatic kd_plan_beat_t convert(input kd_raw_beat_t r);
+    kd_plan_beat_t p;
+    p = '0;
+    p.valid = r.valid;
+    p.first = r.first;
+    p.cont_words = r.cont_words;
+    p.cont_cls = r.cont_cls;
+    p.s1_valid = r.s1_valid;
+    p.s1_bulk = r.s1_bulk;
+    p.s1_cls = r.s1_cls;
+    p.s1_pos = r.s1_pos;
+    p.s1_words = r.s1_words;
+    p.s1_base = (r.cont_words != 5'd0 && r.s1_cls == r.cont_cls) ? r.cont_words : 5'd0;
+    p.s1_hdr = r.s1_bulk ? bulk_hdr(r.s1_cls, r.s1_som, r.s1_eom, r.s1_len, r.s1_bytes) :
+        null_hdr(r.s1_len);
+    p.s2_valid = r.s2_valid;
+    p.s2_bulk = r.s2_bulk;
+    p.s2_cls = r.s2_cls;
+    p.s2_pos = r.s1_pos + 4'd1 + 4'(r.s1_words);
+    p.s2_words = r.s2_here;
+    p.s2_base = ((r.cont_words != 5'd0 && r.s2_cls == r.cont_cls) ? r.cont_words : 5'd0) +
+        ((r.s1_bulk && r.s2_cls == r.s1_cls) ? r.s1_words : 5'd0);
+    p.s2_hdr = r.s2_bulk ? bulk_hdr(r.s2_cls, r.s2_som, 1'b0, 6'(r.s2_here) + r.s2_later, 2'd0) :
+        null_hdr(6'(r.s2_here));
     for (int c = 0; c < NC; c++) begin
-      o_take[c] = '0;
-      if (raw_r.cont_cls == 3'(c)) o_take[c] = o_take[c] + raw_r.cont_words;
-      if (raw_r.seg1_valid && raw_r.seg1_bulk && raw_r.seg1_cls == 3'(c))
-        o_take[c] = o_take[c] + raw_r.seg1_words;
-      if (raw_r.seg2_valid && raw_r.seg2_bulk && raw_r.seg2_cls == 3'(c))
-        o_take[c] = o_take[c] + raw_r.seg2_words;
+      p.take[c] = '0;
+      if (r.valid && r.cont_cls == 3'(c)) p.take[c] = p.take[c] + r.cont_words;
+      if (r.s1_valid && r.s1_bulk && r.s1_cls == 3'(c)) p.take[c] = p.take[c] + r.s1_words;
+      if (r.s2_valid && r.s2_bulk && r.s2_cls == 3'(c)) p.take[c] = p.take[c] + r.s2_here;
     end
-  end
+    if (!r.valid) p = '0;
+    return p;
+  endfunction
 
-  // BEAT LOOP STATE
-  logic turn_pass;
-  logic turn_idle;
-  logic [2:0] turn_next_class;
-
-  assign turn_next_class = turn_r + 3'd1;
-  assign turn_idle = (eff_words[turn_r] == 6'd0);
-  assign turn_pass = i_go && (i_beat == 2'd0) && o_payload && (turn_idle || $signed(
-      deficit_r[turn_r]
-  ) <= 0);
-
-  logic last_beat;
-  assign last_beat = i_go && (i_beat == 2'd3);
+  kd_raw_beat_t raw_r;
+  kd_raw_beat_t raw_ll_r;
+  logic raw_step_r;
+  logic raw_step_ll_r;
+  logic [BEAT_IDX_W-1:0] raw_beat_r;
+  kd_plan_beat_t [FLIT_BEATS-1:0] plan_r;
+  kd_plan_beat_t [FLIT_BEATS-1:0] plan_ll_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flit_active_r <= 1'b0;
-      cont_valid_r <= 1'b0;
-      cont_end_r <= '0;
-      cont_cls_r <= '0;
-      pack_end_r <= '0;
-      turn_r <= '0;
-      rotate_r <= '0;
-      first_open_r <= 1'b0;
-      age_r <= '0;
-      cand_words_r <= '0;
-      cand_eom_r <= '0;
-      cand_som_r <= '0;
-      cand_bytes_r <= '0;
+      raw_r <= '0;
+      raw_ll_r <= '0;
+      raw_step_r <= 1'b0;
+      raw_step_ll_r <= 1'b0;
+      raw_beat_r <= '0;
+      plan_r <= '0;
+      plan_ll_r <= '0;
     end else begin
-      for (int c = 0; c < NC; c++) if (age_r[c] != 2'd0) age_r[c] <= age_r[c] - 2'd1;
-      if (i_go) begin
-        if (i_beat == 2'd0) begin
-          flit_active_r <= o_payload;
-          pack_end_r <= i_pack_end;
-        end
-        if (last_beat) flit_active_r <= 1'b0;
-        if (turn_pass) turn_r <= turn_next_class;
-        first_open_r <= first_open && !have1 && !last_beat;
-        if (have2) rotate_r <= cls2 + 3'd1;
-        else if (have1) rotate_r <= cls1 + 3'd1;
-
-        // continuation into the next beat
-        if (open1) begin
-          cont_valid_r <= have1 && reach1 && (end1 > last);
-          cont_end_r   <= end1;
-          cont_cls_r   <= cls1;
-        end else if (!beat_bulk) begin
-          cont_valid_r <= 1'b0;
-        end
-        if (last_beat) cont_valid_r <= 1'b0;
-
-        // what the placement left of each placed class's offer
-        if (have1) begin
-          age_r[cls1] <= 2'(TOUCH_CYCLES);
-          if (eom1) begin
-            cand_words_r[cls1] <= (age_r[cls1] == 2'd0) ? next_words_r[cls1] : 6'd0;
-            cand_eom_r[cls1]   <= next_eom_r[cls1];
-            cand_som_r[cls1]   <= 1'b1;
-            cand_bytes_r[cls1] <= next_bytes_r[cls1];
-          end else begin
-            cand_words_r[cls1] <= left1_c[cls1];
-            cand_eom_r[cls1]   <= eff_eom[cls1];
-            cand_som_r[cls1]   <= 1'b0;
-            cand_bytes_r[cls1] <= eff_bytes[cls1];
-          end
-        end
-        // the second segment leaves the rest of its offer to the offer stage
-        if (have2) begin
-          age_r[cls2] <= 2'(TOUCH_CYCLES);
-          cand_words_r[cls2] <= 6'd0;
-        end
-      end
+      raw_r <= raw;
+      raw_ll_r <= raw_ll;
+      raw_step_r <= step;
+      raw_step_ll_r <= step_ll;
+      raw_beat_r <= pass_beat_r;
+      if (raw_step_r) plan_r[raw_beat_r] <= convert(raw_r);
+      if (raw_step_ll_r) plan_ll_r[raw_beat_r] <= convert(raw_ll_r);
+      plan_ll_r[0] <= '0;
     end
   end
 
-  // DELAYED CLASS STATE UPDATE
-  logic upd_last_r;
-  logic upd_turn_pass_r;
-  logic [2:0] upd_turn_r;
-  logic [5:0] upd_len1_r;
-  logic upd_eom1_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upd_last_r <= 1'b0;
-      upd_turn_pass_r <= 1'b0;
-      upd_turn_r <= '0;
-      upd_len1_r <= '0;
-      upd_eom1_r <= 1'b0;
-    end else begin
-      upd_last_r <= last_beat;
-      upd_turn_pass_r <= turn_pass;
-      upd_turn_r <= turn_r;
-      upd_len1_r <= len1;
-      upd_eom1_r <= eom1;
-    end
-  end
-
-  assign fresh_flit = last_beat || upd_last_r;
-
-  task automatic place(input logic [3:0] offset, input logic [5:0] words, input logic eom,
-                       output logic [2:0] completed, output logic [7:0] started);
-    logic [6:0] stop;
-    logic [2:0] stop_lines;
-    stop = 7'(offset) + 7'(words);
-    stop_lines = 3'((stop + 7'd15) >> 4);
-    completed = 3'(stop[6:4]) + ((eom && stop[3:0] != 4'd0) ? 3'd1 : 3'd0);
-    started = 8'(stop_lines) - ((offset != 4'd0) ? 8'd1 : 8'd0);
-  endtask
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      msg_r <= '0;
-      done_words_r <= '0;
-      lines_r <= '0;
-      sent_r <= '0;
-      freed_r <= '0;
-      deficit_r <= '0;
-    end else begin
-      for (int c = 0; c < NC; c++) begin
-        logic hit;
-        logic [5:0] words;
-        logic eom;
-        logic [2:0] completed;
-        logic [7:0] started;
-        logic signed [DEFICIT_W:0] deficit;
-        hit   = 1'b0;
-        words = '0;
-        eom   = 1'b0;
-        if (raw_r.seg1_valid && raw_r.seg1_bulk && raw_r.seg1_cls == 3'(c)) begin
-          hit   = 1'b1;
-          words = upd_len1_r;
-          eom   = upd_eom1_r;
-        end
-        if (raw_r.seg2_valid && raw_r.seg2_bulk && raw_r.seg2_cls == 3'(c)) begin
-          hit   = 1'b1;
-          words = 6'(raw_r.seg2_words);
-          eom   = 1'b0;
-        end
-        place(done_words_r[c][3:0], words, eom, completed, started);
-        if (hit) begin
-          sent_r[c] <= sent_r[c] + started;
-          if (eom) begin
-            msg_r[c] <= msg_r[c] + MSG_PTR_W'(1);
-            done_words_r[c] <= '0;
-          end else begin
-            done_words_r[c] <= done_words_r[c] + 8'(words);
-          end
-        end
-        if (upd_last_r) lines_r[c] <= '0;
-        else if (hit) lines_r[c] <= lines_r[c] + completed;
-
-        deficit = (DEFICIT_W + 1)'($signed(deficit_r[c]));
-        if (upd_turn_pass_r && upd_turn_r == 3'(c) && deficit > 0 && offer_words_r[c] == 6'd0)
-          deficit = '0;
-        if (upd_turn_pass_r && upd_turn_r + 3'd1 == 3'(c)) begin
-          deficit = deficit + (DEFICIT_W + 1)'({weight(i_wrr_weights, 3'(c)), QUANTUM_SHIFT'(0)});
-        end
-        if (hit) deficit = deficit - (DEFICIT_W + 1)'(words);
-        if (deficit < (DEFICIT_W + 1)'(DEFICIT_FLOOR)) deficit = (DEFICIT_W + 1)'(DEFICIT_FLOOR);
-        deficit_r[c] <= DEFICIT_W'(deficit);
-      end
-      if (i_peer_credit_valid) freed_r[i_peer_credit_class] <= i_peer_credit_count;
-      if (i_init) begin
-        sent_r  <= '0;
-        freed_r <= '0;
-      end
-    end
-  end
+  assign o_plan = plan_r;
+  assign o_plan_ll = plan_ll_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic beat0_ll_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) beat0_ll_r <= 1'b0;
-    else if (i_go && i_beat == 2'd0) beat0_ll_r <= i_beat0_ll;
-  end
-
   for (genvar c = 0; c < NC; c++) begin : g_assert
     a_credit_never_negative :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        8'(sent_r[c] - freed_r[c]) <= class_buf_lines(
-        kd_class_e'(c)
-    ));
+        8'(var_r.sent[c] - freed_r[c]) <= class_buf_lines(kd_class_e'(c)));
+    a_credit_never_negative_ll :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        8'(var_ll_r.sent[c] - freed_r[c]) <= class_buf_lines(kd_class_e'(c)));
     a_lines_per_flit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lines_r[c] <= 3'(MAX_LINES_PER_FLIT));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        var_r.lines[c] <= 3'(MAX_LINES_PER_FLIT) && var_ll_r.lines[c] <= 3'(MAX_LINES_PER_FLIT));
     a_take_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take[c] <= 5'd16);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        plan_r[0].take[c] <= 5'd16 && plan_r[1].take[c] <= 5'd16 && plan_r[2].take[c] <= 5'd16 &&
+        plan_r[3].take[c] <= 5'd16);
   end
-  a_one_header_per_class :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go && have1 && have2 |-> cls1 != cls2);
-  a_payload_has_bulk :
+  a_consume_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_go && i_beat == 2'd0 && o_payload && !i_beat0_ll |-> have1);
-  a_payload_has_bulk_after_ll :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_go && i_beat == 2'd1 && flit_active_r && beat0_ll_r |-> have1);
+      i_consume |-> (i_consume_ll ? o_ready_ll : o_ready));
   a_no_cont_at_flit_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go && i_beat == 2'd0 |-> !cont_valid_r);
-  a_seg_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go && have1 |-> len1 != 6'd0 && end1 <= pos_t'(pack_end));
-  a_second_mid_message :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go && have2 |-> eff_words[cls2] > 6'(words2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step && pass_beat_r == 2'd0 |-> !var_r.cont_valid);
+  a_single_header_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      raw.s2_valid |-> raw.s1_valid && raw.s1_bulk);
 `endif
 
 endmodule

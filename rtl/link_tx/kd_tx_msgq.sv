@@ -1,8 +1,9 @@
 // Transmit class queue: line staging FIFO, word window for the packer and message descriptors for its planner.
 module kd_tx_msgq
   import kd_pkg::*;
+  import kd_ltx_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 8,
+    parameter  int unsigned DEPTH = MSGQ_DEPTH,
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned MSG_W = PTR_W + 1
 ) (
@@ -14,26 +15,26 @@ module kd_tx_msgq
     output logic     o_ready,
     input  kd_line_t i_line,
 
-    // word window to the packer
+    // word window to the packer; a take moves the window seen two cycles later
     output kd_txq_t       o_win,
     input  logic    [4:0] i_take,
 
     // message descriptors for the planner
-    input  logic [MSG_W-1:0]      i_plan_msg,
-    output logic [      1:0]      o_msg_exists,  // [0] message at i_plan_msg, [1] the one after
-    output logic [      1:0]      o_msg_done,
-    output logic [      1:0][7:0] o_msg_words,   // words queued so far, mod 256
-    output logic [      1:0][1:0] o_msg_bytes,   // bytes in the last word minus one
-    output logic [MSG_W-1:0]      o_msg_head     // oldest message still in the FIFO
+    input  logic [MSG_W-1:0]                  i_plan_msg,
+    output logic [      1:0]                  o_msg_exists,  // [0] message at i_plan_msg, [1] the one after
+    output logic [      1:0]                  o_msg_done,
+    output logic [      1:0][MSG_WORDS_W-1:0] o_msg_words,   // words queued so far
+    output logic [      1:0][            1:0] o_msg_bytes,   // bytes in the last word minus one
+    output logic [MSG_W-1:0]                  o_msg_head     // oldest message still in the FIFO
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned WIN_WORDS = BEAT_WORDS;
+  localparam int unsigned WORDS = BEAT_WORDS;
 
-  typedef logic [WIN_WORDS-1:0][31:0] words_t;
+  typedef logic [WORDS-1:0][31:0] words_t;
 
   // STORAGE
-  logic [LINE_W-1:0] line_data_r[DEPTH];
+  words_t line_data_r[DEPTH];
   logic [4:0] line_words_r[DEPTH];  // 1 to 16
   logic line_eom_r[DEPTH];
 
@@ -41,12 +42,6 @@ module kd_tx_msgq
   logic [PTR_W-1:0] tail_r;
   logic [CNT_W-1:0] count_r;
   logic [3:0] offset_r;  // words already taken from the head line
-
-  logic [7:0] msg_words_r[DEPTH];
-  logic msg_done_r[DEPTH];
-  logic [1:0] msg_bytes_r[DEPTH];
-  logic [MSG_W-1:0] msg_head_r;
-  logic [MSG_W-1:0] msg_tail_r;
 
   logic ready_en_r;
   logic push;
@@ -64,49 +59,83 @@ module kd_tx_msgq
 
   always_ff @(posedge i_clk) begin
     if (push) begin
-      line_data_r[tail_r]  <= i_line.data;
       line_words_r[tail_r] <= push_words;
       line_eom_r[tail_r]   <= i_line.eom;
     end
   end
 
-  // WINDOW ADVANCE
+  // Line data is written a cycle after the push from a staging register, with one copy of the
+  // write select per word, because a single enable would load 512 flops. The window never reads
+  // a line in the cycle after its push.
+  words_t stage_data_r;
+  logic [WORDS-1:0] stage_valid_r;
+  logic [WORDS-1:0][PTR_W-1:0] stage_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    stage_data_r <= i_line.data;
+  end
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_stage
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stage_valid_r[w] <= 1'b0;
+        stage_idx_r[w]   <= '0;
+      end else begin
+        stage_valid_r[w] <= push;
+        stage_idx_r[w]   <= tail_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (stage_valid_r[w] && stage_idx_r[w] == PTR_W'(i)) line_data_r[i][w] <= stage_data_r[w];
+      end
+    end
+  end
+
+  // POINTER UPDATE
   // Up to three lines can empty in one cycle: the tail of one message crossing a line end, then a short next message.
-  logic [4:0] rem0;
-  logic [5:0] rem01;
-  logic [6:0] rem012;
-  logic [PTR_W-1:0] idx1;
-  logic [PTR_W-1:0] idx2;
+  logic [PTR_W-1:0] idx[5];
+  logic [4:0] words_at[5];
+  logic [6:0] cum[5];  // words from the head position to the end of line k
   logic [1:0] pops;
   logic [3:0] offset_nxt;
   logic [PTR_W-1:0] head_nxt;
   logic [CNT_W-1:0] count_nxt;
   logic [CNT_W-1:0] count_after_pop;
   logic [2:0] eom_pops;
+  logic [6:0] rem0_nxt;
+  logic [6:0] rem01_nxt;
 
-  assign idx1   = head_r + PTR_W'(1);
-  assign idx2   = head_r + PTR_W'(2);
-  assign rem0   = (count_r >= CNT_W'(1)) ? line_words_r[head_r] - 5'(offset_r) : 5'd0;
-  assign rem01  = 6'(rem0) + ((count_r >= CNT_W'(2)) ? 6'(line_words_r[idx1]) : 6'd0);
-  assign rem012 = 7'(rem01) + ((count_r >= CNT_W'(3)) ? 7'(line_words_r[idx2]) : 7'd0);
+  always_comb begin
+    for (int k = 0; k < 5; k++) begin
+      idx[k] = head_r + PTR_W'(k);
+      words_at[k] = (count_r > CNT_W'(k)) ? line_words_r[idx[k]] : 5'd0;
+    end
+    cum[0] = (count_r != '0) ? 7'(words_at[0]) - 7'(offset_r) : 7'd0;
+    for (int k = 1; k < 5; k++) cum[k] = cum[k-1] + 7'(words_at[k]);
+  end
 
   always_comb begin
     pops = 2'd0;
     offset_nxt = offset_r + i_take[3:0];
     eom_pops = 3'd0;
-    if (i_take != 5'd0 && 7'(i_take) >= rem012 && count_r >= CNT_W'(3)) begin
+    if (i_take != 5'd0 && 7'(i_take) >= cum[2] && count_r >= CNT_W'(3)) begin
       pops = 2'd3;
       offset_nxt = 4'd0;
-      eom_pops = 3'(line_eom_r[head_r]) + 3'(line_eom_r[idx1]) + 3'(line_eom_r[idx2]);
-    end else if (i_take != 5'd0 && 6'(i_take) >= rem01 && count_r >= CNT_W'(2)) begin
+      eom_pops = 3'(line_eom_r[idx[0]]) + 3'(line_eom_r[idx[1]]) + 3'(line_eom_r[idx[2]]);
+    end else if (i_take != 5'd0 && 7'(i_take) >= cum[1] && count_r >= CNT_W'(2)) begin
       pops = 2'd2;
-      offset_nxt = 4'(7'(i_take) - 7'(rem01));
-      eom_pops = 3'(line_eom_r[head_r]) + 3'(line_eom_r[idx1]);
-    end else if (i_take != 5'd0 && i_take >= rem0) begin
+      offset_nxt = 4'(7'(i_take) - cum[1]);
+      eom_pops = 3'(line_eom_r[idx[0]]) + 3'(line_eom_r[idx[1]]);
+    end else if (i_take != 5'd0 && 7'(i_take) >= cum[0]) begin
       pops = 2'd1;
-      offset_nxt = 4'(i_take - rem0);
-      eom_pops = 3'(line_eom_r[head_r]);
+      offset_nxt = 4'(7'(i_take) - cum[0]);
+      eom_pops = 3'(line_eom_r[idx[0]]);
     end
+    rem0_nxt  = cum[3'(pops)] - 7'(i_take);
+    rem01_nxt = cum[3'(pops)+3'd1] - 7'(i_take);
   end
 
   assign head_nxt = head_r + PTR_W'(pops);
@@ -127,71 +156,110 @@ module kd_tx_msgq
     end
   end
 
-  // NEXT WINDOW
-  // Built from lines already stored, so a line pushed this cycle shows one cycle later, as its descriptor does.
-  logic [PTR_W-1:0] nidx0;
-  logic [PTR_W-1:0] nidx1;
-  logic [PTR_W-1:0] nidx2;
-  logic [4:0] nw0;
-  logic [4:0] nw1;
-  logic [4:0] nw2;
-  logic [4:0] nrem0;
-  logic [5:0] nrem01;
-  logic [6:0] nrem012;
-  words_t line0;
-  words_t line1;
-  words_t line2;
-  words_t part0;
-  words_t part1;
-  words_t part2;
+  // WINDOW REGISTERS
+  // The head pointer selects 1,536 bits, so each source word gets its own copy of it, and each
+  // window word its own copy of the shift counts. A line pushed in the last cycle shows a cycle later.
+  logic [WORDS-1:0][PTR_W-1:0] head_copy_r;
+  logic [WORDS-1:0][3:0] offset_copy_r;
+  logic [WORDS-1:0][4:0] rem0_copy_r;
+  logic [WORDS-1:0][4:0] rem01_copy_r;
+  logic [6:0] rem0_r;
+  logic [6:0] rem01_r;
+  logic [CNT_W-1:0] count_win_r;
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_copy_r[w]   <= '0;
+        offset_copy_r[w] <= '0;
+        rem0_copy_r[w]   <= '0;
+        rem01_copy_r[w]  <= '0;
+      end else begin
+        head_copy_r[w]   <= head_nxt;
+        offset_copy_r[w] <= offset_nxt;
+        rem0_copy_r[w]   <= (rem0_nxt > 7'd16) ? 5'd16 : 5'(rem0_nxt);
+        rem01_copy_r[w]  <= (rem01_nxt > 7'd16) ? 5'd16 : 5'(rem01_nxt);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rem0_r <= '0;
+      rem01_r <= '0;
+      count_win_r <= '0;
+    end else begin
+      rem0_r <= rem0_nxt;
+      rem01_r <= rem01_nxt;
+      count_win_r <= count_after_pop;
+    end
+  end
+
+  // WINDOW
+  // Line k of the window is the line k after the head; source word w of it is selected with copy w.
+  words_t win_line[3];
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) win_line[k] = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        logic hit;
+        hit = (head_copy_r[w] == PTR_W'(i));
+        for (int k = 0; k < 3; k++) win_line[k][w] = win_line[k][w] | ({32{hit}} & line_data_r[PTR_W'(i+k)][w]);
+      end
+    end
+  end
+
+  // Window word j takes the head line from the offset on, then the next two lines
   words_t win_words;
+
+  always_comb begin
+    for (int j = 0; j < WORDS; j++) begin
+      logic [3:0] sel0;
+      logic [3:0] sel1;
+      logic [3:0] sel2;
+      logic use0;
+      logic use1;
+      sel0 = offset_copy_r[j] + 4'(j);
+      sel1 = 4'(j) - rem0_copy_r[j][3:0];
+      sel2 = 4'(j) - rem01_copy_r[j][3:0];
+      use0 = 5'(j) < rem0_copy_r[j];
+      use1 = !use0 && (5'(j) < rem01_copy_r[j]);
+      win_words[j] = '0;
+      for (int w = 0; w < WORDS; w++) begin
+        win_words[j] = win_words[j] | ({32{use0 && sel0 == 4'(w)}} & win_line[0][w]) |
+            ({32{use1 && sel1 == 4'(w)}} & win_line[1][w]) |
+            ({32{!use0 && !use1 && sel2 == 4'(w)}} & win_line[2][w]);
+      end
+    end
+  end
+
+  // Valid words and the first message end in the window, for checks
+  logic [PTR_W-1:0] wh0;
+  logic [PTR_W-1:0] wh1;
+  logic [PTR_W-1:0] wh2;
+  logic [6:0] rem012;
   kd_txq_t win_nxt;
 
-  assign nidx0 = head_nxt;
-  assign nidx1 = head_nxt + PTR_W'(1);
-  assign nidx2 = head_nxt + PTR_W'(2);
-  assign nw0 = (count_after_pop >= CNT_W'(1)) ? line_words_r[nidx0] : 5'd0;
-  assign nw1 = (count_after_pop >= CNT_W'(2)) ? line_words_r[nidx1] : 5'd0;
-  assign nw2 = (count_after_pop >= CNT_W'(3)) ? line_words_r[nidx2] : 5'd0;
-  assign nrem0 = (nw0 == 5'd0) ? 5'd0 : nw0 - 5'(offset_nxt);
-  assign nrem01 = 6'(nrem0) + 6'(nw1);
-  assign nrem012 = 7'(nrem01) + 7'(nw2);
-  assign line0 = line_data_r[nidx0];
-  assign line1 = line_data_r[nidx1];
-  assign line2 = line_data_r[nidx2];
-
-  always_comb begin
-    part0 = '0;
-    part1 = '0;
-    part2 = '0;
-    for (int i = 0; i < WIN_WORDS; i++) begin
-      if (5'(i) + 5'(offset_nxt) < 5'(WIN_WORDS)) part0[i] = line0[i+32'(offset_nxt)];
-      if (i >= 32'(nrem0) && 6'(i) < 6'(nrem0) + 6'd16) part1[i] = line1[i-32'(nrem0)];
-      if (7'(i) >= 7'(nrem01) && 7'(i) < 7'(nrem01) + 7'd16) part2[i] = line2[i-32'(nrem01)];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < WIN_WORDS; i++) begin
-      if (5'(i) < nrem0) win_words[i] = part0[i];
-      else if (6'(i) < nrem01) win_words[i] = part1[i];
-      else win_words[i] = part2[i];
-    end
-  end
+  assign wh0 = head_copy_r[0];
+  assign wh1 = head_copy_r[0] + PTR_W'(1);
+  assign wh2 = head_copy_r[0] + PTR_W'(2);
+  assign rem012 = rem01_r + ((count_win_r >= CNT_W'(3)) ? 7'(line_words_r[wh2]) : 7'd0);
 
   always_comb begin
     win_nxt = '0;
     win_nxt.data = win_words;
-    win_nxt.avail = (nrem012 >= 7'd16) ? 5'd16 : 5'(nrem012);
-    if (nrem0 != 5'd0 && line_eom_r[nidx0]) begin
+    win_nxt.avail = (rem012 >= 7'd16) ? 5'd16 : 5'(rem012);
+    if (rem0_r != 7'd0 && line_eom_r[wh0]) begin
+      win_nxt.eom = (rem0_r <= 7'd16);
+      win_nxt.eom_word = 4'(rem0_r - 7'd1);
+    end else if (rem01_r != rem0_r && line_eom_r[wh1] && rem01_r <= 7'd16) begin
       win_nxt.eom = 1'b1;
-      win_nxt.eom_word = 4'(nrem0 - 5'd1);
-    end else if (nw1 != 5'd0 && line_eom_r[nidx1] && nrem01 <= 6'd16) begin
+      win_nxt.eom_word = 4'(rem01_r - 7'd1);
+    end else if (rem012 != rem01_r && line_eom_r[wh2] && rem012 <= 7'd16) begin
       win_nxt.eom = 1'b1;
-      win_nxt.eom_word = 4'(nrem01 - 6'd1);
-    end else if (nw2 != 5'd0 && line_eom_r[nidx2] && nrem012 <= 7'd16) begin
-      win_nxt.eom = 1'b1;
-      win_nxt.eom_word = 4'(nrem012 - 7'd1);
+      win_nxt.eom_word = 4'(rem012 - 7'd1);
     end
   end
 
@@ -201,6 +269,11 @@ module kd_tx_msgq
   end
 
   // MESSAGE DESCRIPTORS
+  logic [MSG_WORDS_W-1:0] msg_words_r[DEPTH];
+  logic msg_done_r[DEPTH];
+  logic [1:0] msg_bytes_r[DEPTH];
+  logic [MSG_W-1:0] msg_head_r;
+  logic [MSG_W-1:0] msg_tail_r;
   logic [PTR_W-1:0] msg_open;
   logic msg_open_valid;
 
@@ -220,11 +293,11 @@ module kd_tx_msgq
   always_ff @(posedge i_clk) begin
     if (push) begin
       if (i_line.som) begin
-        msg_words_r[PTR_W'(msg_tail_r)] <= 8'(push_words);
+        msg_words_r[PTR_W'(msg_tail_r)] <= MSG_WORDS_W'(push_words);
         msg_done_r[PTR_W'(msg_tail_r)]  <= i_line.eom;
         msg_bytes_r[PTR_W'(msg_tail_r)] <= i_line.bytes[1:0];
       end else begin
-        msg_words_r[msg_open] <= msg_words_r[msg_open] + 8'(push_words);
+        msg_words_r[msg_open] <= msg_words_r[msg_open] + MSG_WORDS_W'(push_words);
         msg_done_r[msg_open]  <= i_line.eom;
         msg_bytes_r[msg_open] <= i_line.bytes[1:0];
       end
@@ -252,8 +325,8 @@ module kd_tx_msgq
 `ifndef SYNTHESIS
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ready);
-  a_take_le_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take <= o_win.avail);
+  a_take_le_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 7'(i_take) <= cum[2]);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_msg_bound :

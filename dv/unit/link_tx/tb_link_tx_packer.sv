@@ -71,7 +71,7 @@ module tb_link_tx_packer;
   for (genvar c = 0; c < NC; c++) begin : g_q
     logic [1:0] exists;
     logic [1:0] done;
-    logic [1:0][7:0] words;
+    logic [1:0][MSG_WORDS_W-1:0] words;
     logic [1:0][1:0] bytes;
     logic [MSG_PTR_W-1:0] head;
     kd_tx_msgq #(
@@ -110,6 +110,7 @@ module tb_link_tx_packer;
       .i_win              (win),
       .o_take             (take),
       .o_plan_msg         (plan_msg),
+      .o_sent_msg         (),
       .i_desc0            (desc0),
       .i_desc1            (desc1),
       .i_ll_valid         (ll_valid),
@@ -357,13 +358,15 @@ module tb_link_tx_packer;
   int hdrs_since_class[NC];
   int max_hdr_gap = 0;
 
+  bit trace;  // print every segment (+TRACE)
+
   function automatic void check_flit();
     kd_hdr_t h;
     int bulk_end;
     int first;
     int pos;
     int hdrs_in_beat[4];
-    int cls_hdr_in_beat[4][NC];
+    int frags_in_beat[4][NC];  // data fragments of a class, a continued segment included
     int lines_in_flit[NC];
     int nsegs;
     bit pad_seen;
@@ -449,7 +452,7 @@ module tb_link_tx_packer;
     // walk the bulk area
     for (int b = 0; b < 4; b++) begin
       hdrs_in_beat[b] = 0;
-      for (int c = 0; c < NC; c++) cls_hdr_in_beat[b][c] = 0;
+      for (int c = 0; c < NC; c++) frags_in_beat[b][c] = 0;
     end
     for (int c = 0; c < NC; c++) lines_in_flit[c] = 0;
     pos = first;
@@ -459,6 +462,9 @@ module tb_link_tx_packer;
       kd_seg_hdr_t s;
       int words;
       s = kd_seg_hdr_t'(flit[pos]);
+      if (trace)
+        $display("cycle %0d flit %0d seq %0d word %0d kind %0d som %0d eom %0d length %0d", cycle, flits,
+                 h.seq, pos, s.kind, s.som, s.eom, s.length);
       if (s.rsvd != '0 || s.rsvd_b != '0) fail("segment header reserved bits");
       if (s.kind == SK_NULL) begin
         words = int'(s.length);
@@ -475,11 +481,15 @@ module tb_link_tx_packer;
         words = (bytes + 3) / 4;
         nsegs++;
         hdrs_in_beat[pos/16]++;
-        cls_hdr_in_beat[pos/16][c]++;
+        for (int b = (pos + 1) / 16; b <= (pos + words) / 16 && b < 4; b++) frags_in_beat[b][c]++;
         if (h.ftype != FT_PAYLOAD) fail("bulk segment in a flit that is not payload");
         if (bytes == 0 || bytes > 244) fail("bulk segment length");
         if (!s.eom && (bytes % 4) != 0) fail("partial word without EOM");
-        if (s.som != (rx_off[c] == 0)) fail($sformatf("SOM flag class %0d", c));
+        // every message ends with exactly one EOM, on its last byte
+        if (s.som && rx_off[c] != 0)
+          fail($sformatf("class %0d message %0d ended without EOM after %0d bytes", c, rx_msg[c], rx_off[c]));
+        else if (!s.som && rx_off[c] == 0)
+          fail($sformatf("class %0d message %0d starts without SOM", c, rx_msg[c]));
         if (exp_len[c].size() == 0) begin
           fail($sformatf("class %0d data with no message queued", c));
         end else begin
@@ -517,7 +527,7 @@ module tb_link_tx_packer;
             rx_msg[c]++;
             rx_off[c] = 0;
           end else if (rx_off[c] >= len) begin
-            fail("message longer than sent");
+            fail($sformatf("class %0d message %0d reached its %0d bytes without EOM", c, rx_msg[c], len));
           end
         end
       end else begin
@@ -533,7 +543,8 @@ module tb_link_tx_packer;
         if (errors < 3) for (int w = 0; w < 64; w++) $display("  word %0d %08x", w, flit[w]);
       end
       for (int c = 0; c < NC; c++)
-      if (cls_hdr_in_beat[b][c] > 1) fail("two headers of one class in a beat");
+      if (frags_in_beat[b][c] > 2)
+        fail($sformatf("%0d fragments of class %0d in beat %0d", frags_in_beat[b][c], c, b));
     end
     for (int c = 0; c < NC; c++)
     if (lines_in_flit[c] > 4) fail($sformatf("class %0d wrote %0d lines", c, lines_in_flit[c]));
@@ -673,6 +684,7 @@ module tb_link_tx_packer;
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "link_tx_packer";
+    trace = $test$plusargs("TRACE");
     single_channel = (test_name == "link_tx_packer_1ch");
     void'($urandom(seed));
     wrr_weights = 32'h1111_1111;
@@ -746,7 +758,15 @@ module tb_link_tx_packer;
       drain();
       wrr_weights = 32'h1111_1111;
 
-      // 3. random traffic, backpressure, tight credit, LL, holds, mode switches
+      // 3. messages past 1,024 bytes, every class saturated, LL traffic, 16 parity
+      traffic('1, 900, 2100);
+      ll_pct = 12;
+      credit_delay = 40;
+      repeat (8000) @(posedge clk);
+      drain();
+      ll_pct = 0;
+
+      // 4. random traffic, backpressure, tight credit, LL, holds, mode switches
       traffic('1, 1, 700);
       gap_pct = 30;
       ll_pct = 20;
@@ -765,7 +785,7 @@ module tb_link_tx_packer;
       end
       repeat (3000) @(posedge clk);
 
-      // 4. reset in the middle of traffic, then short messages at x8
+      // 5. reset in the middle of traffic, then short messages at x8
       do_reset();
       traffic('1, 1, 40);
       gap_pct = 10;
@@ -774,7 +794,7 @@ module tb_link_tx_packer;
       repeat (6000) @(posedge clk);
       drain();
 
-      // 5. abort and restart keeps the queues consistent
+      // 6. abort and restart keeps the queues consistent
       traffic('1, 1, 300);
       repeat (3000) @(posedge clk);
       abort <= 1'b1;

@@ -1,0 +1,127 @@
+// Class offers from the queue descriptors, the credit and the line budget, registered for the planner.
+module kd_pack_offer
+  import kd_pkg::*;
+  import kd_ltx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input kd_msg_desc_t [NUM_CLASSES-1:0]                  i_desc0,
+    input kd_msg_desc_t [NUM_CLASSES-1:0]                  i_desc1,
+    input logic         [NUM_CLASSES-1:0][MSG_WORDS_W-1:0] i_pos,
+    input logic         [NUM_CLASSES-1:0]                  i_mid,
+    input logic         [NUM_CLASSES-1:0][            2:0] i_lines,
+    input logic         [NUM_CLASSES-1:0][   CREDIT_W-1:0] i_sent,
+    input logic         [NUM_CLASSES-1:0][   CREDIT_W-1:0] i_freed,
+    input logic                                            i_fresh,  // for use in the next flit
+
+    output kd_class_offer_t [NUM_CLASSES-1:0] o_offer
+);
+
+  localparam int unsigned NC = NUM_CLASSES;
+
+  // Bound of a message from its queued words and credit
+  function automatic kd_bound_t bound_offer(input logic [MSG_WORDS_W-1:0] queued, input logic done,
+                                            input logic [7:0] credit_words);
+    kd_bound_t result;
+    logic [7:0] words;
+    words = (queued > MSG_WORDS_W'(8'hFF)) ? 8'hFF : 8'(queued);
+    if (done && queued != '0 && queued <= MSG_WORDS_W'(credit_words)) begin
+      result.words = words;
+      result.eom   = 1'b1;
+    end else begin
+      result.words = (words < credit_words) ? words : credit_words;
+      result.eom   = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Bound cut to the lines left in the flit; an end that would write a line too many is held back a word
+  function automatic kd_offer_t line_offer(input kd_bound_t bound, input logic [3:0] offset,
+                                           input logic [2:0] budget);
+    kd_offer_t result;
+    logic [7:0] line_cap;
+    logic [7:0] eom_cap;
+    line_cap = 8'({budget, 4'd0}) + 8'd15 - 8'(offset);
+    eom_cap  = 8'({budget, 4'd0}) - 8'(offset);
+    if (line_cap > 8'd63) line_cap = 8'd63;
+    result.eom = 1'b0;
+    if (bound.eom && bound.words <= line_cap) begin
+      if (!eom_cap[7] && bound.words <= eom_cap) begin
+        result.words = 6'(bound.words);
+        result.eom   = 1'b1;
+      end else begin
+        result.words = 6'(bound.words - 8'd1);
+      end
+    end else begin
+      result.words = (bound.words < line_cap) ? 6'(bound.words) : 6'(line_cap);
+    end
+    return result;
+  endfunction
+
+  kd_class_offer_t [NC-1:0] offer;
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      logic [MSG_WORDS_W-1:0] queued;
+      logic [3:0] offset;
+      logic [7:0] credit_lines;
+      logic [7:0] credit_words;
+      logic [2:0] budget;
+      logic [6:0] stop;
+      logic [3:0] end_lines;
+      logic [7:0] next_credit;
+      logic [7:0] next_credit_words;
+      logic [2:0] next_budget;
+      logic [MSG_WORDS_W-1:0] next_queued;
+
+      // current message
+      queued = i_desc0[c].exists ? i_desc0[c].words - i_pos[c] : '0;
+      offset = i_pos[c][3:0];
+      credit_lines = class_buf_lines(kd_class_e'(c)) - (i_sent[c] - i_freed[c]);
+      // words until a line is needed that has no credit, up to 255
+      if (credit_lines >= 8'd15) credit_words = 8'hFF;
+      else credit_words = 8'({credit_lines[3:0], 4'd0}) + ((offset != 4'd0) ? 8'(5'd16 - 5'(offset)) : 8'd0);
+      budget = i_fresh ? 3'd4 : 3'd4 - i_lines[c];
+      offer[c].bound = bound_offer(queued, i_desc0[c].done, credit_words);
+      offer[c].cur = line_offer(offer[c].bound, offset, budget);
+      offer[c].fresh = i_fresh ? offer[c].cur : fresh_offer(offer[c].bound);
+      offer[c].som = !i_mid[c];
+      offer[c].bytes = i_desc0[c].bytes;
+
+      // the message after it, once the current one ends in this flit
+      stop = 7'(offset) + 7'(offer[c].cur.words);
+      end_lines = 4'((stop + 7'd15) >> 4);
+      next_credit = credit_lines - (8'(end_lines) - ((offset != 4'd0) ? 8'd1 : 8'd0));
+      next_credit_words = (next_credit >= 8'd15) ? 8'hFF : 8'({next_credit[3:0], 4'd0});
+      next_budget = budget - 3'(end_lines);
+      next_queued = i_desc1[c].exists ? i_desc1[c].words : '0;
+      offer[c].next_bound = bound_offer(next_queued, i_desc1[c].done, next_credit_words);
+      offer[c].next_cur = line_offer(offer[c].next_bound, 4'd0, next_budget);
+      offer[c].next_fresh = offer[c].next_cur;
+      offer[c].next_bytes = i_desc1[c].bytes;
+      if (!offer[c].cur.eom) begin
+        offer[c].next_cur   = '0;
+        offer[c].next_fresh = '0;
+        offer[c].next_bound = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_offer <= '0;
+    else o_offer <= offer;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NC; c++) begin : g_assert
+    a_queued_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_desc0[c].exists |-> MSG_WORDS_W'(i_desc0[c].words - i_pos[c]) <= MSG_WORDS_W'(MSGQ_DEPTH * 16));
+    a_cur_in_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 8'(offer[c].cur.words) <= offer[c].bound.words);
+  end
+`endif
+
+endmodule
