@@ -1,0 +1,851 @@
+typedef class kd_ll_sb;
+
+// One flit as it left the transmitter and as it reached the receiver
+class kd_flit_rec;
+  int dir;
+  int unsigned num;
+  longint unsigned start;
+  int width;
+  int fec;
+  bit mode_sure;
+  int ncyc;
+  bit [17:0][31:0] clean_cyc[8];
+  bit [17:0][31:0] raw_cyc[8];
+  kd_flit clean;
+  kd_flit raw;
+  bit cut;
+  bit replay;
+  bit targeted;
+  // errors as the receiver sees them
+  int err_pos[$];
+  int cw_err[2];
+  int max_cw_err;
+  int sym_errors;
+  bit correctable;
+  bit beat0_touched;
+  int rx_lane_err[18];
+  longint unsigned rx_last;
+
+  function new();
+    clean = new();
+    raw   = new();
+  endfunction
+
+  function string str();
+    return $sformatf(
+        "flit %0d (tx @%0d, %s, %s, errors %0d/%0d%s)",
+        num,
+        start,
+        mode_str(
+            fec, width
+        ),
+        clean.hdr_str(),
+        cw_err[0],
+        cw_err[1],
+        correctable ? "" : ", uncorrectable"
+    );
+  endfunction
+endclass
+
+// CORRUPTION AIMED AT CHOSEN FLITS
+typedef enum int {
+  TG_ANY,
+  TG_PAYLOAD,
+  TG_PAYLOAD_NEW,
+  TG_PAYLOAD_LL,
+  TG_PAYLOAD_NO_LL,
+  TG_SEQ,
+  TG_CREDIT_CLASS,
+  TG_LL,
+  TG_IDLE,
+  TG_CONTROL
+} kd_sel_e;
+
+typedef enum int {
+  TA_FAIL,    // the flit fails: one byte with FEC off, t+1 symbols in codeword A otherwise
+  TA_HEADER,  // ack and credit bytes of the header, made uncorrectable
+  TA_WHOLE,   // every byte
+  TA_BEAT0,   // one correctable symbol in the LL bytes
+  TA_LLBIT,   // the LL-present bit
+  TA_DESC     // the LL tag
+} kd_act_e;
+
+class kd_target;
+  kd_sel_e sel;
+  int arg;
+  kd_act_e act;
+  int count;
+  int skip;
+  int hits;
+
+  function new(kd_sel_e sel, int arg, kd_act_e act, int count = 1, int skip = 0);
+    this.sel   = sel;
+    this.arg   = arg;
+    this.act   = act;
+    this.count = count;
+    this.skip  = skip;
+  endfunction
+
+  function bit match(bit [31:0] hdr, bit is_new);
+    int ftype;
+    ftype = int'(hdr[1:0]);
+    case (sel)
+      TG_ANY: return 1;
+      TG_PAYLOAD: return ftype == FT_PAYLOAD;
+      TG_PAYLOAD_NEW: return ftype == FT_PAYLOAD && is_new;
+      TG_PAYLOAD_LL: return ftype == FT_PAYLOAD && hdr[2];
+      TG_PAYLOAD_NO_LL: return ftype == FT_PAYLOAD && !hdr[2];
+      TG_SEQ: return ftype == FT_PAYLOAD && is_new && int'(hdr[12:3]) == arg;
+      TG_CREDIT_CLASS: return int'(hdr[23:21]) == arg;
+      TG_LL: return hdr[2];
+      TG_IDLE: return ftype == FT_IDLE;
+      TG_CONTROL: return ftype == FT_CONTROL;
+      default: return 0;
+    endcase
+  endfunction
+endclass
+
+typedef struct {
+  int lane;
+  int j;
+  byte unsigned val;
+} kd_hit_t;
+
+// Mode switch announced by control flits
+typedef struct {
+  int unsigned at_flit;
+  longint unsigned at_cycle;
+  int fec;
+  int width;
+} kd_switch_t;
+
+// LANE MODEL
+// One direction: channel delay, skew, reversal, faults, and the flit-level view of what was sent.
+class kd_lane_model;
+  int dir;
+  string name;
+  virtual kd_tb_if tx_vif;
+  virtual kd_tb_if rx_vif;
+  kd_rng rng;
+  kd_ll_sb ll_sb;
+
+  // CHANNEL
+  int phy_dly;
+  int skew[18];
+  bit reversed;
+  int sb_dly;
+
+  // FAULTS
+  bit err_en;
+  int sym_permille;
+  int sym_min;
+  int sym_max;
+  bit sym_cap_t;
+  int burst_permille;
+  int uncorr_ppm;
+  int stuck_lane;
+  bit [31:0] stuck_value;
+  int sb_corrupt_ppm;
+  int ignore_lane;  // lane the receiver no longer uses
+  bit verbose;
+  longint unsigned trace_from;
+  longint unsigned trace_to;
+  kd_target targets[$];
+
+  // MODE TRACKING
+  int pred_fec;
+  int pred_width;
+  bit mode_sure;
+  int switch_at;
+  int switch_fec;
+  int switch_width;
+  int ctrl_seen;
+  kd_switch_t switches[$];
+
+  // TRANSMIT SEQUENCE
+  int expect_new;
+  int last_payload_seq;
+  bit replaying;
+  bit after_gap;
+
+  // CURRENT FLIT
+  kd_flit_rec cur;
+  bit in_flit;
+  int cyc;
+  kd_hit_t plan[8][$];
+  longint unsigned last_fs;
+  int last_len;
+  bit have_last;
+  int unsigned flit_count;
+  int line_fill[8];
+  bit in_msg[8];
+  int msg_bytes[8];
+
+  // DELAY LINE
+  bit [17:0][31:0] dl[1024];
+  bit sbv[1024];
+  bit [7:0] sbd[1024];
+
+  // STATISTICS
+  int unsigned n_flits;
+  int unsigned n_payload;
+  int unsigned n_idle;
+  int unsigned n_control;
+  int unsigned n_ll;
+  int unsigned n_ll_idle;
+  int unsigned n_bulk_w1;
+  int unsigned n_replay_flits;
+  int unsigned n_replays;
+  int unsigned n_fail;  // flits the receiver must drop
+  int unsigned n_uncorr;  // more than t errors in a codeword, t > 0
+  int unsigned n_corrected_flits;
+  int unsigned n_cut;
+  longint unsigned sym_corrected;
+  longint unsigned lane_corrected[18];
+  int unsigned n_targets_hit;
+  int unsigned n_sb_corrupt;
+  bit gap_track;
+  longint unsigned last_payload_t;
+  int max_payload_gap;
+  longint unsigned max_gap_at;
+  int unsigned n_pad3;
+  int unsigned n_naks;
+  int replay_first[$];  // first sequence number of every replay
+  int replay_len[$];  // flits resent by it
+  int unsigned n_gaps;
+  int last_nak_ack;
+  longint unsigned last_nak_t;
+  int last_ack;
+  int unsigned n_replay_ll;
+  int unsigned n_replay_w1;
+  int unsigned n_inserted_ll;
+  bit prev_idle_ll;
+
+  function new(int dir, virtual kd_tb_if tx_vif, virtual kd_tb_if rx_vif, bit [63:0] seed);
+    this.dir = dir;
+    this.name = (dir == 0) ? "lane A>B" : "lane B>A";
+    this.tx_vif = tx_vif;
+    this.rx_vif = rx_vif;
+    rng = new(seed);
+    phy_dly = 8;
+    sb_dly = 8;
+    stuck_lane = -1;
+    ignore_lane = -1;
+    sym_cap_t = 1;
+    switch_at = -1;
+    expect_new = -1;
+    last_payload_seq = -1;
+    after_gap = 1;
+    for (int i = 0; i < 1024; i++) begin
+      dl[i]  = '0;
+      sbv[i] = 0;
+      sbd[i] = 0;
+    end
+  endfunction
+
+  // Skew 0..max per lane, with at least one lane at each end of the range
+  function void set_skew(int max_skew);
+    int lo;
+    int hi;
+    for (int i = 0; i < 18; i++) skew[i] = rng.range(0, max_skew);
+    lo = rng.below(18);
+    hi = (lo + 1 + rng.below(17)) % 18;
+    skew[lo] = 0;
+    skew[hi] = max_skew;
+  endfunction
+
+  function int max_skew();
+    int m;
+    m = 0;
+    foreach (skew[i]) if (skew[i] > m) m = skew[i];
+    return m;
+  endfunction
+
+  // Channel delay seen by a whole beat: the slowest lane
+  function int chan_delay();
+    return phy_dly + max_skew();
+  endfunction
+
+  function void add_target(kd_target tg);
+    targets.push_back(tg);
+  endfunction
+
+  // OBSERVE (middle of the cycle)
+  function void observe();
+    bit [17:0][31:0] d;
+    bit fs;
+    longint unsigned now;
+    now = tb_cycle;
+    d   = tx_vif.phy_tx_data;
+    fs  = tx_vif.tx_flit_start;
+
+    if (in_flit && (fs || cyc >= 8 || (cur.mode_sure && cyc >= (cur.width ? 8 : 4)))) finish_flit();
+
+    if (fs) begin
+      if (have_last && now - last_fs < longint'(last_len))
+        tb_error($sformatf(
+                 "%s: flit start %0d cycles after the previous one (flit takes %0d)",
+                 name,
+                 now - last_fs,
+                 last_len
+                 ));
+      if (have_last && now - last_fs > longint'(last_len)) begin
+        n_gaps++;
+        mode_sure = 0;
+        after_gap = 1;
+        switch_at = -1;
+      end
+      start_flit(now, d);
+    end
+
+    if (in_flit) begin
+      cur.clean_cyc[cyc] = d;
+      foreach (plan[cyc][k]) d[plan[cyc][k].lane][8*plan[cyc][k].j+:8] ^= plan[cyc][k].val;
+    end
+    if (stuck_lane >= 0) d[stuck_lane] = stuck_value;
+    if (in_flit) begin
+      cur.raw_cyc[cyc] = d;
+      if (ignore_lane >= 0) cur.raw_cyc[cyc][ignore_lane] = cur.clean_cyc[cyc][ignore_lane];
+      cyc++;
+    end
+    dl[now%1024]  = d;
+
+    // sideband
+    sbv[now%1024] = tx_vif.sb_tx_valid;
+    sbd[now%1024] = tx_vif.sb_tx_data;
+    if (tx_vif.sb_tx_valid && sb_corrupt_ppm > 0 && rng.chance(sb_corrupt_ppm, 1000000)) begin
+      int bit_pos;
+      bit_pos = rng.below(8);
+      sbd[now%1024][bit_pos] ^= 1'b1;
+      n_sb_corrupt++;
+    end
+  endfunction
+
+  // DRIVE (start of the cycle)
+  function void drive();
+    bit [17:0][31:0] r;
+    longint unsigned now;
+    int src;
+    int dly;
+    now = tb_cycle;
+    for (int j = 0; j < 18; j++) begin
+      src  = reversed ? 17 - j : j;
+      dly  = phy_dly + skew[src];
+      r[j] = (now >= longint'(dly)) ? dl[(now-dly)%1024][src] : 32'h0;
+    end
+    rx_vif.phy_rx_data = r;
+    if (now >= longint'(sb_dly)) begin
+      rx_vif.sb_rx_valid = sbv[(now-sb_dly)%1024];
+      rx_vif.sb_rx_data  = sbd[(now-sb_dly)%1024];
+    end else begin
+      rx_vif.sb_rx_valid = 0;
+      rx_vif.sb_rx_data  = 0;
+    end
+  endfunction
+
+  // FLIT START
+  function void start_flit(longint unsigned now, bit [17:0][31:0] d);
+    bit [31:0] hdr;
+    bit is_new;
+    int s;
+    flit_count++;
+    if (switch_at >= 0 && flit_count == switch_at) begin
+      pred_fec   = switch_fec;
+      pred_width = switch_width;
+      switch_at  = -1;
+      switches.push_back('{flit_count, now, switch_fec, switch_width});
+      tb_note($sformatf(
+              "%s: flit %0d is the first in mode %s",
+              name,
+              flit_count,
+              mode_str(
+                  switch_fec, switch_width
+              )
+              ));
+    end
+    cur = new();
+    cur.dir = dir;
+    cur.num = flit_count;
+    cur.start = now;
+    cur.width = pred_width;
+    cur.fec = pred_fec;
+    cur.mode_sure = mode_sure;
+    in_flit = 1;
+    cyc = 0;
+    have_last = 1;
+    last_fs = now;
+    last_len = mode_sure ? (pred_width ? 8 : 4) : 4;
+    for (int c = 0; c < 8; c++) plan[c] = {};
+
+    // sequence tracking on the raw header
+    hdr = d[0];
+    is_new = 0;
+    if (int'(hdr[1:0]) == FT_PAYLOAD) begin
+      s = int'(hdr[12:3]);
+      if (expect_new < 0 || (after_gap && s == 0)) begin
+        is_new = 1;
+        foreach (in_msg[c]) in_msg[c] = 0;
+      end else is_new = (s == expect_new);
+      if (is_new) begin
+        expect_new = (s + 1) % 1024;
+        replaying  = 0;
+      end else begin
+        if (!replaying || s != (last_payload_seq + 1) % 1024) begin
+          n_replays++;
+          replay_first.push_back(s);
+          replay_len.push_back(0);
+        end
+        replay_len[replay_len.size()-1]++;
+        replaying = 1;
+        n_replay_flits++;
+      end
+      cur.replay = !is_new;
+      last_payload_seq = s;
+      after_gap = 0;
+      if (gap_track && last_payload_t != 0 && int'(now - last_payload_t) > max_payload_gap) begin
+        max_payload_gap = int'(now - last_payload_t);
+        max_gap_at = now;
+      end
+      last_payload_t = now;
+    end
+
+    if (err_en && mode_sure) plan_errors(hdr, is_new);
+  endfunction
+
+  function void add_hit(int p, byte unsigned val);
+    int c;
+    int lane;
+    kd_hit_t h;
+    if (val == 0) return;
+    flit_byte_place(p, cur.width, c, lane);
+    h.lane = lane;
+    h.j = p % 4;
+    h.val = val;
+    plan[c].push_back(h);
+  endfunction
+
+  // n distinct symbols of codeword cw, avoiding the symbols already used
+  function void add_symbols(int cw, int n, ref bit used[256]);
+    int s;
+    int p;
+    int guard;
+    for (int k = 0; k < n; k++) begin
+      guard = 0;
+      do begin
+        s = rng.below(128);
+        p = 2 * s + cw;
+        guard++;
+      end while (used[p] && guard < 1000);
+      used[p] = 1;
+      add_hit(p, rng.nonzero_byte());
+    end
+  endfunction
+
+  function void plan_errors(bit [31:0] hdr, bit is_new);
+    bit used[256];
+    int tt;
+    int n;
+    int lane;
+    int c0;
+    int nc;
+    int lanes;
+    int cycles;
+    int p;
+    tt = fec_t(cur.fec);
+    lanes = cur.width ? 8 : 16;
+    cycles = cur.width ? 8 : 4;
+    foreach (used[i]) used[i] = 0;
+
+    // aimed corruption, one target at a time in queue order
+    while (targets.size() > 0 && targets[0].count == 0) void'(targets.pop_front());
+    if (targets.size() > 0 && targets[0].match(hdr, is_new)) begin
+      if (targets[0].skip > 0) targets[0].skip--;
+      else begin
+        targets[0].count--;
+        targets[0].hits++;
+        n_targets_hit++;
+        cur.targeted = 1;
+        case (targets[0].act)
+          TA_FAIL: begin
+            if (tt == 0) begin
+              p = 64 + rng.below(188);
+              used[p] = 1;
+              add_hit(p, rng.nonzero_byte());
+            end else add_symbols(0, tt + 1, used);
+          end
+          TA_HEADER: begin
+            used[2] = 1;
+            used[3] = 1;
+            add_hit(2, rng.nonzero_byte());
+            add_hit(3, rng.nonzero_byte());
+            if (tt > 0) begin
+              add_symbols(0, tt, used);
+              add_symbols(1, tt, used);
+            end
+          end
+          TA_WHOLE: begin
+            for (int q = 0; q < FLIT_BYTES; q++) begin
+              used[q] = 1;
+              add_hit(q, rng.nonzero_byte());
+            end
+          end
+          TA_BEAT0: begin
+            p = 8 + rng.below(56);
+            used[p] = 1;
+            add_hit(p, rng.nonzero_byte());
+          end
+          TA_LLBIT: begin
+            used[0] = 1;
+            add_hit(0, 8'h04);
+          end
+          TA_DESC: begin
+            used[4] = 1;
+            add_hit(4, rng.nonzero_byte());
+          end
+          default: ;
+        endcase
+        if (verbose)
+          tb_note(
+              $sformatf(
+              "%s: aimed %s at flit %0d (header %08h)", name, targets[0].act.name(), cur.num, hdr));
+      end
+    end
+
+    // random symbol errors
+    if (sym_permille > 0 && rng.chance(sym_permille, 1000)) begin
+      for (int cw = 0; cw < 2; cw++) begin
+        n = rng.range(sym_min, sym_max);
+        if (sym_cap_t && tt > 0 && n > tt) n = tt;
+        add_symbols(cw, n, used);
+      end
+    end
+
+    // burst on one lane over one or two cycles
+    if (burst_permille > 0 && rng.chance(burst_permille, 1000)) begin
+      lane = rng.below(lanes);
+      nc   = rng.range(1, 2);
+      c0   = rng.below(cycles - nc + 1);
+      for (int c = c0; c < c0 + nc; c++) begin
+        for (int j = 0; j < 4; j++) begin
+          kd_hit_t h;
+          h.lane = lane;
+          h.j = j;
+          h.val = rng.nonzero_byte();
+          plan[c].push_back(h);
+        end
+      end
+    end
+
+    // uncorrectable flit: a few symbols past t, or every byte
+    if (uncorr_ppm > 0 && rng.chance(uncorr_ppm, 1000000)) begin
+      if (rng.chance(1, 2)) begin
+        for (int q = 0; q < FLIT_BYTES; q++) begin
+          used[q] = 1;
+          add_hit(q, rng.nonzero_byte());
+        end
+      end else if (tt == 0) begin
+        p = 64 + rng.below(188);
+        add_hit(p, rng.nonzero_byte());
+      end else begin
+        add_symbols(0, tt + 1 + rng.below(4), used);
+        add_symbols(1, tt + 1 + rng.below(4), used);
+      end
+    end
+  endfunction
+
+  // FLIT END
+  function bit try_mode(kd_flit_rec r, int width, int fec);
+    if (r.ncyc < (width ? 8 : 4)) return 0;
+    flit_assemble(r.clean, r.clean_cyc, width);
+    r.clean.fec = fec;
+    return r.clean.crc_ok() && r.clean.rs_ok();
+  endfunction
+
+  function void finish_flit();
+    kd_flit_rec r;
+    bit found;
+    int want_fec;
+    int want_width;
+    r = cur;
+    in_flit = 0;
+    r.ncyc = cyc;
+    want_fec = r.fec;
+    want_width = r.width;
+    found = 0;
+    if (r.mode_sure) found = try_mode(r, r.width, r.fec);
+    if (!found) begin
+      for (int w = 0; w < 2 && !found; w++) begin
+        for (int f = 0; f < 3 && !found; f++) begin
+          if (try_mode(r, w, f)) begin
+            found   = 1;
+            r.width = w;
+            r.fec   = f;
+          end
+        end
+      end
+      if (found && r.mode_sure)
+        tb_error($sformatf(
+                 "%s: flit %0d sent in %s, expected %s",
+                 name,
+                 r.num,
+                 mode_str(
+                     r.fec, r.width
+                 ),
+                 mode_str(
+                     want_fec, want_width
+                 )
+                 ));
+    end
+    if (!found) begin
+      r.cut = 1;
+      n_cut++;
+      if (tx_vif.link_up && r.ncyc >= 8)
+        tb_error($sformatf(
+                 "%s: flit %0d (tx @%0d) passes CRC and parity in no mode", name, r.num, r.start));
+      else tb_note($sformatf("%s: flit %0d cut after %0d cycles", name, r.num, r.ncyc));
+      // a cut flit may still have left an LL copy at the receiver
+      flit_assemble(r.clean, r.clean_cyc, r.width);
+      flit_assemble(r.raw, r.raw_cyc, r.width);
+      mode_sure = 0;
+      if (ll_sb != null) ll_sb.on_flit(r);
+      return;
+    end
+
+    flit_assemble(r.raw, r.raw_cyc, r.width);
+    r.raw.fec  = r.fec;
+    r.rx_last  = r.start + longint'(r.width ? 7 : 3) + longint'(chan_delay());
+    last_len   = r.width ? 8 : 4;
+    pred_fec   = r.fec;
+    pred_width = r.width;
+    mode_sure  = 1;
+    analyze(r);
+    check_content(r);
+    if (ll_sb != null) ll_sb.on_flit(r);
+  endfunction
+
+  function void analyze(kd_flit_rec r);
+    int tt;
+    int c;
+    int lane;
+    int rx;
+    tt = fec_t(r.fec);
+    for (int p = 0; p < FLIT_BYTES; p++) begin
+      if (r.clean.b[p] != r.raw.b[p]) begin
+        r.err_pos.push_back(p);
+        r.cw_err[p%2]++;
+        if (p < 64) r.beat0_touched = 1;
+      end
+    end
+    r.sym_errors  = r.err_pos.size();
+    r.max_cw_err  = (r.cw_err[0] > r.cw_err[1]) ? r.cw_err[0] : r.cw_err[1];
+    r.correctable = (tt == 0) ? (r.sym_errors == 0) : (r.max_cw_err <= tt);
+    n_flits++;
+    if (!r.correctable) begin
+      n_fail++;
+      if (tt > 0) n_uncorr++;
+    end else if (r.sym_errors > 0) begin
+      n_corrected_flits++;
+      sym_corrected += r.sym_errors;
+      foreach (r.err_pos[k]) begin
+        flit_byte_place(r.err_pos[k], r.width, c, lane);
+        rx = reversed ? 17 - lane : lane;
+        lane_corrected[rx]++;
+        r.rx_lane_err[rx]++;
+      end
+    end
+  endfunction
+
+  // Flit format rules seen at the transmit pins
+  function void check_content(kd_flit_rec r);
+    kd_flit f;
+    kd_seg_t segs[$];
+    string err;
+    int ftype;
+    int nbulk;
+    int beat_hdrs[4];
+    int beat_class[4][8];
+    int lines[8];
+    int rem;
+    int space;
+    bit [31:0] cw;
+    f = r.clean;
+    ftype = f.ftype();
+    if (ftype == FT_PAYLOAD) n_payload++;
+    else if (ftype == FT_IDLE) n_idle++;
+    else if (ftype == FT_CONTROL) n_control++;
+    else tb_error($sformatf("%s: flit %0d has type 3", name, r.num));
+    if (f.ll()) begin
+      n_ll++;
+      if (ftype != FT_PAYLOAD) n_ll_idle++;
+    end else if (ftype == FT_PAYLOAD) n_bulk_w1++;
+    last_ack = f.ack();
+    if (f.nak()) begin
+      n_naks++;
+      last_nak_ack = f.ack();
+      last_nak_t   = r.start;
+    end
+    if (ftype == FT_PAYLOAD && r.replay) begin
+      if (f.ll()) n_replay_ll++;
+      else begin
+        n_replay_w1++;
+        if (prev_idle_ll) n_inserted_ll++;
+      end
+    end
+    prev_idle_ll = (ftype == FT_IDLE) && f.ll();
+    if (ftype != FT_PAYLOAD && f.seq() != 0)
+      tb_error($sformatf("%s: %s carries sequence %0d", name, r.str(), f.seq()));
+
+    if (!f.parse(segs, err)) begin
+      tb_error($sformatf("%s: %s: %s", name, r.str(), err));
+      return;
+    end
+    if (tb_cycle >= trace_from && tb_cycle <= trace_to) begin
+      string t;
+      t = "";
+      foreach (segs[i])
+      if (segs[i].kind != SK_NULL)
+        t = {
+          t,
+          $sformatf(
+              " w%0d:k%0d%s%s/%0d",
+              segs[i].word,
+              segs[i].kind,
+              segs[i].som ? "S" : "",
+              segs[i].eom ? "E" : "",
+              segs[i].len
+          )
+        };
+      tb_note($sformatf("%s: %s%s%s", name, r.str(), r.replay ? " resent" : "", t));
+    end
+    nbulk = 0;
+    foreach (beat_hdrs[i]) beat_hdrs[i] = 0;
+    foreach (beat_class[i, j]) beat_class[i][j] = 0;
+    foreach (segs[i]) begin
+      beat_hdrs[segs[i].word/16]++;
+      if (segs[i].kind >= 8) begin
+        nbulk++;
+        // one fragment of the class in every beat its data words touch
+        for (int bt = (segs[i].word + 1) / 16; bt <= (segs[i].word + segs[i].dwords) / 16; bt++)
+        beat_class[bt][segs[i].kind-8]++;
+      end
+    end
+    // a null segment that pads to the bulk end (replay, or packing for a smaller mode) may be a third
+    if (segs.size() > 0 && segs[segs.size()-1].kind == SK_NULL &&
+        beat_hdrs[segs[segs.size()-1].word/16] == 3) begin
+      beat_hdrs[segs[segs.size()-1].word/16]--;
+      n_pad3++;
+    end
+    for (int bt = 0; bt < 4; bt++) begin
+      if (beat_hdrs[bt] > 2)
+        tb_error($sformatf(
+                 "%s: %s: %0d segment headers in beat %0d", name, r.str(), beat_hdrs[bt], bt));
+      for (int c = 0; c < 8; c++)
+      if (beat_class[bt][c] > 2)
+        tb_error($sformatf(
+                 "%s: %s: %0d fragments of class %0d in beat %0d",
+                 name,
+                 r.str(),
+                 beat_class[bt][c],
+                 c,
+                 bt
+                 ));
+    end
+    if (ftype == FT_PAYLOAD && nbulk == 0)
+      tb_error($sformatf("%s: %s: payload flit without a bulk segment", name, r.str()));
+    if (ftype != FT_PAYLOAD && nbulk != 0)
+      tb_error($sformatf(
+               "%s: %s: %0d bulk segments in a flit that is not payload", name, r.str(), nbulk));
+
+    // control flit: countdown and target mode
+    if (ftype == FT_CONTROL) begin
+      cw = f.word(2);
+      if (f.ll() || segs.size() < 1 || segs[0].word != 1 || segs[0].kind != SK_CONTROL ||
+          segs[0].len != 4)
+        tb_error($sformatf("%s: %s: control segment not at word 1 with length 4", name, r.str()));
+      if (cw[31:16] != 0 || cw[5:3] != 0 || cw[1:0] == 2'd3)
+        tb_error($sformatf("%s: %s: control word %08h", name, r.str(), cw));
+      if (int'(cw[15:8]) != 24 - int'(cw[7:6]))
+        tb_error($sformatf(
+                 "%s: %s: control flit %0d names %0d slots, expected %0d",
+                 name,
+                 r.str(),
+                 cw[7:6],
+                 cw[15:8],
+                 24 - int'(cw[7:6])
+                 ));
+      if (switch_at >= 0 && (switch_at != int'(r.num) + int'(cw[15:8]) ||
+                             switch_fec != int'(cw[1:0]) || switch_width != int'(cw[2])))
+        tb_error($sformatf("%s: %s: control flits disagree on the switch", name, r.str()));
+      switch_at = int'(r.num) + int'(cw[15:8]);
+      switch_fec = int'(cw[1:0]);
+      switch_width = int'(cw[2]);
+      ctrl_seen++;
+    end
+
+    // receive-buffer lines written per class by one new payload flit
+    if (ftype == FT_PAYLOAD && !r.replay) begin
+      foreach (lines[c]) lines[c] = 0;
+      foreach (segs[i]) begin
+        if (segs[i].kind < 8) continue;
+        begin
+          int c;
+          c = segs[i].kind - 8;
+          if (segs[i].som && in_msg[c])
+            tb_error($sformatf(
+                     "%s: %s: class %0d starts a message at word %0d before the last one ended (%0d bytes since its start)",
+                     name,
+                     r.str(),
+                     c,
+                     segs[i].word,
+                     msg_bytes[c]
+                     ));
+          if (!segs[i].som && !in_msg[c])
+            tb_error($sformatf(
+                     "%s: %s: class %0d continues a message at word %0d that never started",
+                     name,
+                     r.str(),
+                     c,
+                     segs[i].word
+                     ));
+          in_msg[c] = !segs[i].eom;
+          msg_bytes[c] = segs[i].som ? segs[i].len : msg_bytes[c] + segs[i].len;
+          if (segs[i].som) line_fill[c] = 0;
+          rem = segs[i].len;
+          while (rem > 0) begin
+            space = 64 - line_fill[c];
+            if (rem >= space) begin
+              lines[c]++;
+              rem -= space;
+              line_fill[c] = 0;
+            end else begin
+              line_fill[c] += rem;
+              rem = 0;
+            end
+          end
+          if (segs[i].eom && line_fill[c] > 0) begin
+            lines[c]++;
+            line_fill[c] = 0;
+          end
+          if (segs[i].eom) line_fill[c] = 0;
+        end
+      end
+      foreach (lines[c])
+      if (lines[c] > 4)
+        tb_error($sformatf("%s: %s: class %0d writes %0d receive lines", name, r.str(), c, lines[c]
+                 ));
+    end
+  endfunction
+
+  function void report();
+    $display(
+        "%s: %0d flits (%0d payload, %0d idle, %0d control, %0d cut), LL in %0d (%0d without bulk), bulk in words 1-15 of %0d",
+        name, n_flits, n_payload, n_idle, n_control, n_cut, n_ll, n_ll_idle, n_bulk_w1);
+    $display(
+        "%s: %0d NAKs sent, resent flits %0d with LL and %0d with bulk in words 1-15, %0d LL flits inserted before a resent flit",
+        name, n_naks, n_replay_ll, n_replay_w1, n_inserted_ll);
+    $display(
+        "%s: %0d replays seen (%0d flits resent), %0d flits to drop (%0d uncorrectable), %0d corrected flits, %0d corrected symbols, %0d aimed, %0d sideband bytes corrupted, %0d beats with a third header (pad)",
+        name, n_replays, n_replay_flits, n_fail, n_uncorr, n_corrected_flits, sym_corrected,
+        n_targets_hit, n_sb_corrupt, n_pad3);
+  endfunction
+endclass

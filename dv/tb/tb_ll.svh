@@ -1,0 +1,645 @@
+localparam int LLV_COMMIT = 0;
+localparam int LLV_CORRECTED = 1;
+localparam int LLV_BAD = 2;
+localparam int LLV_ABORTED = 3;
+
+class kd_ll_msg;
+  static int unsigned next_uid;
+  int unsigned uid;
+  bit [7:0] tag;
+  int len;
+  byte unsigned data[56];
+  longint unsigned t_acc;
+  longint unsigned t_tx;
+  bit placed;
+  bit disrupted;
+
+  function new();
+    uid = next_uid++;
+  endfunction
+endclass
+
+// What the receiver should do with one flit that shows an LL message raw or corrected
+class kd_ll_exp;
+  kd_flit_rec rec;
+  kd_ll_msg msg;
+  bit raw_ll;
+  bit true_ll;
+  bit [7:0] raw_tag;
+  int raw_len;
+  byte unsigned raw_data[56];
+  int outcome;
+  bit final_expected;
+  bit optional;
+  int index;
+  longint unsigned t_copy;
+  longint unsigned t_created;
+endclass
+
+// One observed output copy or verdict
+class kd_ll_obs;
+  longint unsigned t;
+  bit is_final;
+  bit [7:0] tag;
+  int len;
+  int index;
+  byte unsigned data[56];
+  bit commit;
+  int reason;
+endclass
+
+// LL SCOREBOARD (one direction)
+class kd_ll_sb;
+  string name;
+  int chan_delay;
+  kd_ll_msg sent_q[$];
+  kd_ll_exp exp_spec[$];
+  kd_ll_exp exp_hidden[$];
+  kd_ll_exp outstanding[int];
+  kd_ll_exp pend_final[int];
+  kd_ll_obs obs_spec[$];
+  kd_ll_obs obs_final[$];
+  kd_ll_obs obs_verdict[$];
+  bit disrupt_mode;
+
+  // statistics and latency
+  kd_hist h_lat;
+  kd_hist h_tx;
+  kd_hist h_rx;
+  kd_hist h_v2;
+  kd_hist h_v8;
+  kd_hist h_vbad;
+  int unsigned n_sent;
+  int unsigned n_placed;
+  int unsigned n_copies;
+  int unsigned n_verdicts[4];
+  int unsigned n_final;
+  int unsigned n_hidden;
+  int unsigned n_spurious;
+  int unsigned n_lost_hidden;
+  int unsigned n_flushed;
+  int unsigned n_committed;
+  int unsigned n_missing_optional;
+  int unsigned n_pad_bad;
+
+  function new(string name);
+    this.name = name;
+    h_lat = new({name, " LL latency"});
+    h_tx = new({name, " LL accept to tx pins"});
+    h_rx = new({name, " LL rx pins to output"});
+    h_v2 = new({name, " verdict latency (<=2 errors per codeword)"});
+    h_v8 = new({name, " verdict latency (3 or more errors per codeword, correctable)"});
+    h_vbad = new({name, " verdict latency (uncorrectable)"});
+  endfunction
+
+  // LL source handshake
+  function void accepted(kd_ll_msg m);
+    if (disrupt_mode) m.disrupted = 1;
+    sent_q.push_back(m);
+    n_sent++;
+  endfunction
+
+  function void disrupt();
+    foreach (sent_q[i]) sent_q[i].disrupted = 1;
+    foreach (exp_spec[i]) exp_spec[i].optional = 1;
+    foreach (exp_hidden[i]) exp_hidden[i].optional = 1;
+    foreach (outstanding[i]) outstanding[i].optional = 1;
+    foreach (pend_final[i]) pend_final[i].optional = 1;
+  endfunction
+
+  // A flit left the transmitter (clean) and reached the receiver (raw)
+  function void on_flit(kd_flit_rec r);
+    kd_ll_exp e;
+    kd_ll_msg m;
+    bit clean_ll;
+    bit raw_ll;
+    bit [31:0] desc;
+    clean_ll = r.clean.ll();
+    // a copy leaves only for a raw header of type idle or payload with the LL bit set
+    raw_ll = r.raw.ll() && (r.raw.ftype() == FT_IDLE || r.raw.ftype() == FT_PAYLOAD);
+    m = null;
+
+    // placement: the next accepted message, exactly once
+    if (clean_ll && !r.cut) begin
+      desc = r.clean.word(1);
+      if (desc[31:14] != 0)
+        tb_error($sformatf("%s: %s: LL descriptor %08h has reserved bits set", name, r.str(), desc
+                 ));
+      while (sent_q.size() > 0) begin
+        m = sent_q[0];
+        if (msg_in_flit(m, r.clean)) break;
+        if (m.disrupted) begin
+          void'(sent_q.pop_front());
+          n_flushed++;
+          m = null;
+          continue;
+        end
+        tb_error($sformatf(
+                 "%s: %s: LL tag %0d len %0d is not the next accepted message (tag %0d len %0d)",
+                 name,
+                 r.str(),
+                 r.clean.ll_tag(),
+                 r.clean.ll_len(),
+                 m.tag,
+                 m.len
+                 ));
+        m = null;
+        break;
+      end
+      if (m == null && sent_q.size() == 0)
+        tb_error($sformatf("%s: %s: LL message that was never accepted", name, r.str()));
+      if (m != null) begin
+        void'(sent_q.pop_front());
+        m.placed = 1;
+        m.t_tx   = r.start;
+        n_placed++;
+        h_tx.add(int'(m.t_tx - m.t_acc));
+        for (int k = m.len; k < 56; k++)
+        if (r.clean.b[8+k] != 0) begin
+          if (n_pad_bad == 0)
+            tb_error($sformatf(
+                     "%s: %s: LL byte %0d beyond length %0d is %02h (reported once)",
+                     name,
+                     r.str(),
+                     k,
+                     m.len,
+                     r.clean.b[8+k]
+                     ));
+          n_pad_bad++;
+          break;
+        end
+      end
+    end
+
+    if (!raw_ll && !clean_ll) return;
+    e = new();
+    e.rec = r;
+    e.msg = m;
+    e.raw_ll = raw_ll;
+    e.true_ll = clean_ll;
+    e.raw_tag = r.raw.b[4];
+    e.raw_len = int'(r.raw.b[5] & 8'h3F);
+    for (int k = 0; k < 56; k++) e.raw_data[k] = r.raw.b[8+k];
+    e.optional  = disrupt_mode || r.cut;
+    e.t_created = tb_cycle;
+    if (!r.correctable) e.outcome = LLV_BAD;
+    else if (r.beat0_touched) e.outcome = LLV_CORRECTED;
+    else e.outcome = LLV_COMMIT;
+    e.final_expected = (e.outcome == LLV_CORRECTED) && clean_ll;
+    if (raw_ll) begin
+      if (!clean_ll) n_spurious++;
+      exp_spec.push_back(e);
+    end else if (r.correctable) begin
+      n_hidden++;
+      exp_hidden.push_back(e);
+    end else begin
+      n_lost_hidden++;
+    end
+  endfunction
+
+  function bit msg_in_flit(kd_ll_msg m, kd_flit f);
+    if (f.ll_tag() != int'(m.tag) || f.ll_len() != m.len) return 0;
+    for (int k = 0; k < m.len; k++) if (f.b[8+k] != m.data[k]) return 0;
+    return 1;
+  endfunction
+
+  // MONITOR EVENTS
+  function void copy_seen(kd_ll_obs o);
+    n_copies++;
+    if (o.is_final) obs_final.push_back(o);
+    else obs_spec.push_back(o);
+  endfunction
+
+  function void verdict_seen(kd_ll_obs o);
+    n_verdicts[o.reason]++;
+    obs_verdict.push_back(o);
+  endfunction
+
+  function bit copy_matches(kd_ll_exp e, kd_ll_obs o);
+    int n;
+    bit ok;
+    ok = (o.tag == e.raw_tag && o.len == e.raw_len);
+    n  = (e.raw_len > 56) ? 56 : e.raw_len;
+    for (int k = 0; k < n && ok; k++) if (o.data[k] != e.raw_data[k]) ok = 0;
+    // inside a disruption the receiver may have seen the flit clean (a lane repaired meanwhile)
+    if (!ok && e.optional && e.msg != null) begin
+      ok = (o.tag == e.msg.tag && o.len == e.msg.len);
+      for (int k = 0; k < e.msg.len && ok; k++) if (o.data[k] != e.msg.data[k]) ok = 0;
+      if (ok) e.raw_tag = e.msg.tag;
+    end
+    return ok;
+  endfunction
+
+  function string exp_str(kd_ll_exp e);
+    return $sformatf(
+        "tag %0d len %0d from %s, raw header %08h",
+        e.raw_tag,
+        e.raw_len,
+        e.rec.str(),
+        e.rec.raw.word(
+            0
+        )
+    );
+  endfunction
+
+  // MATCHING, every cycle
+  function void process();
+    kd_ll_obs o;
+    kd_ll_exp e;
+    bit ok;
+    int lat;
+
+    // speculative copies in flit order
+    while (obs_spec.size() > 0) begin
+      o = obs_spec[0];
+      if (exp_spec.size() == 0) begin
+        if (tb_cycle - o.t > 400) begin
+          if (!disrupt_mode)
+            tb_error($sformatf(
+                     "%s: speculative copy tag %0d len %0d index %0d with no LL flit",
+                     name,
+                     o.tag,
+                     o.len,
+                     o.index
+                     ));
+          void'(obs_spec.pop_front());
+          continue;
+        end
+        break;
+      end
+      e = exp_spec[0];
+      if (copy_matches(e, o)) begin
+        void'(obs_spec.pop_front());
+        void'(exp_spec.pop_front());
+        if (outstanding.exists(o.index) || pend_final.exists(o.index))
+          tb_error($sformatf(
+                   "%s: index %0d reused while its earlier copy is unresolved", name, o.index));
+        e.index = o.index;
+        e.t_copy = o.t;
+        outstanding[o.index] = e;
+        if (e.msg != null) begin
+          lat = int'(o.t - e.msg.t_acc) - chan_delay;
+          h_lat.add(lat);
+          h_rx.add(int'(o.t - e.rec.start) - chan_delay);
+        end
+        continue;
+      end
+      if (e.optional) begin
+        void'(exp_spec.pop_front());
+        n_missing_optional++;
+        continue;
+      end
+      // resynchronise on a later flit so that one missing copy is reported once
+      begin
+        int k;
+        k = -1;
+        for (int j = 1; j < exp_spec.size() && j < 4; j++)
+        if (copy_matches(exp_spec[j], o)) begin
+          k = j;
+          break;
+        end
+        if (k > 0) begin
+          for (int j = 0; j < k; j++) begin
+            e = exp_spec.pop_front();
+            if (e.optional) n_missing_optional++;
+            else begin
+              tb_error($sformatf("%s: no speculative copy for %s", name, exp_str(e)));
+              // the receiver may still treat it as a message only the corrected header shows
+              if (e.rec.correctable && e.true_ll) begin
+                int pos;
+                e.optional = 1;
+                pos = exp_hidden.size();
+                while (pos > 0 && exp_hidden[pos-1].rec.num > e.rec.num) pos--;
+                exp_hidden.insert(pos, e);
+              end
+            end
+          end
+          continue;
+        end
+      end
+      tb_error($sformatf(
+               "%s: speculative copy tag %0d len %0d index %0d, expected %s",
+               name,
+               o.tag,
+               o.len,
+               o.index,
+               exp_str(
+                   e
+               )
+               ));
+      void'(obs_spec.pop_front());
+    end
+
+    // expected copies that never came
+    while (exp_spec.size() > 0 && tb_cycle > exp_spec[0].rec.rx_last + 400) begin
+      e = exp_spec.pop_front();
+      if (e.optional) n_missing_optional++;
+      else tb_error($sformatf("%s: no speculative copy for %s", name, exp_str(e)));
+    end
+
+    // verdicts, in any order
+    for (int i = 0; i < obs_verdict.size(); i++) begin
+      o = obs_verdict[i];
+      if (outstanding.exists(o.index)) begin
+        e = outstanding[o.index];
+        outstanding.delete(o.index);
+        if (o.tag != e.raw_tag)
+          tb_error($sformatf(
+                   "%s: verdict index %0d tag %0d, copy was emitted with tag %0d",
+                   name,
+                   o.index,
+                   o.tag,
+                   e.raw_tag
+                   ));
+        check_verdict(e, o);
+        obs_verdict.delete(i);
+        i--;
+        continue;
+      end
+      if (exp_hidden.size() > 0 && !o.commit && o.reason == LLV_CORRECTED &&
+          exp_hidden[0].rec.rx_last <= o.t) begin
+        e = exp_hidden.pop_front();
+        e.index = o.index;
+        if (pend_final.exists(o.index))
+          tb_error($sformatf("%s: hidden-message verdict reuses index %0d", name, o.index));
+        pend_final[o.index] = e;
+        obs_verdict.delete(i);
+        i--;
+        continue;
+      end
+      if (tb_cycle - o.t > 400) begin
+        if (!disrupt_mode)
+          tb_error($sformatf(
+                   "%s: verdict index %0d tag %0d commit %0d reason %0d matches no copy",
+                   name,
+                   o.index,
+                   o.tag,
+                   o.commit,
+                   o.reason
+                   ));
+        obs_verdict.delete(i);
+        i--;
+      end
+    end
+
+    // hidden messages whose verdict never came
+    while (exp_hidden.size() > 0 && tb_cycle > exp_hidden[0].rec.rx_last + 400) begin
+      e = exp_hidden.pop_front();
+      if (e.optional) n_missing_optional++;
+      else tb_error($sformatf("%s: no poison verdict for hidden LL message %s", name, exp_str(e)));
+    end
+
+    // final copies
+    for (int i = 0; i < obs_final.size(); i++) begin
+      o = obs_final[i];
+      if (pend_final.exists(o.index)) begin
+        e = pend_final[o.index];
+        pend_final.delete(o.index);
+        if (e.msg == null || o.tag != e.msg.tag || o.len != e.msg.len || !final_data_ok(e.msg, o))
+          tb_error($sformatf(
+                   "%s: final copy index %0d tag %0d len %0d differs from the message sent (%s)",
+                   name,
+                   o.index,
+                   o.tag,
+                   o.len,
+                   exp_str(
+                       e
+                   )
+                   ));
+        else n_committed++;
+        n_final++;
+        obs_final.delete(i);
+        i--;
+        continue;
+      end
+      if (tb_cycle - o.t > 400) begin
+        tb_error(
+            $sformatf(
+            "%s: final copy index %0d tag %0d without a poison for correction", name, o.index, o.tag
+            ));
+        obs_final.delete(i);
+        i--;
+      end
+    end
+    foreach (pend_final[i]) begin
+      if (tb_cycle > pend_final[i].rec.rx_last + 600) begin
+        if (!pend_final[i].optional)
+          tb_error($sformatf("%s: no final copy for index %0d (%s)", name, i, exp_str(pend_final[i])
+                   ));
+        pend_final.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function bit final_data_ok(kd_ll_msg m, kd_ll_obs o);
+    for (int k = 0; k < m.len; k++) if (o.data[k] != m.data[k]) return 0;
+    return 1;
+  endfunction
+
+  function void check_verdict(kd_ll_exp e, kd_ll_obs o);
+    bit ok;
+    int lat;
+    case (e.outcome)
+      LLV_COMMIT: ok = o.commit && o.reason == LLV_COMMIT;
+      LLV_CORRECTED: ok = !o.commit && o.reason == LLV_CORRECTED;
+      default: ok = !o.commit && o.reason == LLV_BAD;
+    endcase
+    // inside a disruption any single verdict is allowed
+    if (e.optional) ok = 1;
+    if (o.commit && o.reason != LLV_COMMIT) ok = 0;
+    if (!ok)
+      tb_error($sformatf(
+               "%s: verdict commit %0d reason %0d for index %0d, expected reason %0d for %s",
+               name,
+               o.commit,
+               o.reason,
+               o.index,
+               e.outcome,
+               exp_str(
+                   e
+               )
+               ));
+    if (o.commit && e.msg != null) n_committed++;
+    if (!o.commit && o.reason == LLV_CORRECTED && (e.final_expected || (e.optional && e.true_ll)))
+      pend_final[o.index] = e;
+    if (o.reason != LLV_ABORTED) begin
+      lat = int'(o.t - e.rec.rx_last);
+      if (!e.rec.correctable) h_vbad.add(lat);
+      else if (e.rec.max_cw_err <= 2) h_v2.add(lat);
+      else h_v8.add(lat);
+    end
+  endfunction
+
+  function bit idle();
+    return exp_spec.size() == 0 && exp_hidden.size() == 0 && outstanding.size() == 0 &&
+        pend_final.size() == 0 && obs_spec.size() == 0 && obs_final.size() == 0 &&
+        obs_verdict.size() == 0;
+  endfunction
+
+  function void final_check();
+    foreach (outstanding[i])
+    if (!outstanding[i].optional)
+      tb_error($sformatf(
+               "%s: copy index %0d (%s) never got a verdict", name, i, exp_str(outstanding[i])));
+    foreach (exp_spec[i])
+    if (!exp_spec[i].optional)
+      tb_error($sformatf("%s: no speculative copy for %s", name, exp_str(exp_spec[i])));
+    foreach (exp_hidden[i])
+    if (!exp_hidden[i].optional)
+      tb_error($sformatf("%s: no verdict for hidden message %s", name, exp_str(exp_hidden[i])));
+    foreach (pend_final[i])
+    if (!pend_final[i].optional) tb_error($sformatf("%s: no final copy for index %0d", name, i));
+    foreach (sent_q[i])
+    if (!sent_q[i].disrupted)
+      tb_error($sformatf(
+               "%s: accepted LL tag %0d len %0d was never sent", name, sent_q[i].tag, sent_q[i].len
+               ));
+    if (n_pad_bad > 1)
+      tb_error($sformatf("%s: %0d flits carried nonzero LL bytes beyond the length", name, n_pad_bad
+               ));
+    if (obs_spec.size() + obs_final.size() + obs_verdict.size() != 0)
+      tb_error($sformatf(
+               "%s: %0d copies and %0d verdicts left unmatched",
+               name,
+               obs_spec.size() + obs_final.size(),
+               obs_verdict.size()
+               ));
+    $display(
+        "%s: %0d accepted, %0d placed, %0d copies out, verdicts commit %0d corrected %0d bad %0d aborted %0d, %0d final copies, %0d delivered, %0d hidden, %0d spurious, %0d lost in uncorrectable headers, %0d flushed",
+        name, n_sent, n_placed, n_copies, n_verdicts[0], n_verdicts[1], n_verdicts[2],
+        n_verdicts[3], n_final, n_committed, n_hidden, n_spurious, n_lost_hidden, n_flushed);
+  endfunction
+endclass
+
+// LL SOURCE
+class kd_ll_source;
+  string name;
+  virtual kd_tb_if vif;
+  kd_rng rng;
+  kd_ll_sb sb;
+  bit en;
+  bit stop;
+  int rate_pct;
+  int limit;
+  kd_ll_msg cur;
+  bit [447:0] junk;
+  bit [7:0] next_tag;
+  int unsigned n_msgs;
+  longint unsigned t_offer;
+
+  function new(string name, virtual kd_tb_if vif, bit [63:0] seed);
+    this.name = name;
+    this.vif = vif;
+    rng = new(seed);
+    rate_pct = 5;
+    limit = -1;
+  endfunction
+
+  function void drive();
+    bit [447:0] d;
+    if (!vif.rst_n) begin
+      vif.ll_valid = 0;
+      vif.ll_data = 0;
+      vif.ll_tag = 0;
+      vif.ll_len = 0;
+      cur = null;
+      return;
+    end
+    if (cur == null && en && !stop && (limit < 0 || n_msgs < limit) && rng.chance(
+            rate_pct, 100
+        )) begin
+      cur = new();
+      cur.tag = next_tag;
+      next_tag++;
+      cur.len = rng.range(1, 56);
+      for (int k = 0; k < 56; k++) cur.data[k] = (k < cur.len) ? 8'(rng.below(256)) : 8'h0;
+      n_msgs++;
+      t_offer = tb_cycle;
+      // bytes past the length carry junk, which must not reach the flit
+      for (int w = 0; w < 14; w++) junk[32*w+:32] = rng.word();
+    end
+    vif.ll_valid = (cur != null);
+    if (cur != null) begin
+      d = junk;
+      for (int k = 0; k < cur.len; k++) d[8*k+:8] = cur.data[k];
+      vif.ll_data = d;
+      vif.ll_tag  = cur.tag;
+      vif.ll_len  = 6'(cur.len);
+    end
+  endfunction
+
+  function void observe();
+    if (!vif.rst_n) return;
+    if (vif.ll_valid && vif.ll_ready) begin
+      cur.t_acc = tb_cycle;
+      sb.accepted(cur);
+      cur = null;
+    end
+  endfunction
+
+  function void local_reset();
+    cur = null;
+  endfunction
+endclass
+
+// LL OUTPUT MONITOR
+class kd_ll_monitor;
+  string name;
+  virtual kd_tb_if vif;
+  kd_ll_sb sb;
+  kd_ll_obs open;
+
+  function new(string name, virtual kd_tb_if vif);
+    this.name = name;
+    this.vif  = vif;
+  endfunction
+
+  function void observe();
+    kd_ll_obs o;
+    bit [255:0] d;
+    if (!vif.rst_n) begin
+      open = null;
+      return;
+    end
+    if (vif.llo_valid) begin
+      d = vif.llo_data;
+      if (!vif.llo_last) begin
+        if (open != null) tb_error($sformatf("%s: LL output beat 0 while a copy is open", name));
+        open = new();
+        open.t = tb_cycle;
+        open.is_final = vif.llo_final;
+        open.tag = vif.llo_tag;
+        open.len = int'(vif.llo_len);
+        open.index = int'(vif.llo_index);
+        for (int k = 0; k < 32; k++) open.data[k] = d[8*k+:8];
+      end else begin
+        if (open == null) tb_error($sformatf("%s: LL output beat 1 without beat 0", name));
+        else begin
+          if (tb_cycle != open.t + 1)
+            tb_error($sformatf("%s: LL copy beats %0d cycles apart", name, tb_cycle - open.t));
+          if (vif.llo_final != open.is_final || vif.llo_tag != open.tag ||
+              int'(vif.llo_len) != open.len || int'(vif.llo_index) != open.index)
+            tb_error($sformatf("%s: LL copy fields change between its beats", name));
+          for (int k = 0; k < 24; k++) open.data[32+k] = d[8*k+:8];
+          if (d[255:192] != 0)
+            tb_error($sformatf("%s: LL beat 1 upper 8 bytes are %016h", name, d[255:192]));
+          sb.copy_seen(open);
+          open = null;
+        end
+      end
+    end else if (open != null) begin
+      tb_error($sformatf("%s: LL copy index %0d stopped after beat 0", name, open.index));
+      open = null;
+    end
+    if (vif.llv_valid) begin
+      o = new();
+      o.t = tb_cycle;
+      o.index = int'(vif.llv_index);
+      o.tag = vif.llv_tag;
+      o.commit = vif.llv_commit;
+      o.reason = int'(vif.llv_reason);
+      sb.verdict_seen(o);
+    end
+  endfunction
+endclass
