@@ -125,7 +125,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--phy-dly", type=int, default=8)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_failures.list")
