@@ -15,19 +15,29 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - ``link_tx_packer_1ch``
-     - One stream channel alone with 1,024-byte packets reaches 94.8% of the 16-parity slot space against the
-       97% target. The packer placed at most one segment header per class in a beat, which leaves the rest of
-       the beat empty after a packet ends. The specification now allows two fragments of one class in a beat;
-       the packer has not been brought to that rule in this tree.
+   * - ``stream_goodput``
+     - Stream only, 1,024-byte packets, 16 parity, errors in every codeword, ``PHY_DLY=32``: 92.5% of
+       207.36 Gb/s with one channel and 96.3% with four, against 97%, with zero replays. The packer alone
+       fills 97.8% of the slot space with one channel (``link_tx_packer_1ch``); where the rest is lost at
+       the top level has not been found.
+   * - ``reset_a_mid_traffic``, ``link_down_up``
+     - At link-down the transmit class queues keep a message whose start has already been sent, and its
+       assertion ``a_valid_stable`` fires when the bridges drop their valid. After link-up the rest of that
+       message would be sent without its start. The queues must drop partial messages at link-down.
+   * - ``dr7_nak_wrap``
+     - The directed NAK of the oldest flit at the sequence wrap does not yet reach a full window of 64
+       outstanding flits before the NAK arrives. The same case passes in the unit test ``link_tx_retry``.
    * - Timing at 480 MHz
-     - Measured after synthesis only (``make synth UNIT=...``, slow corner, ideal clock). ``kd_link_tx``
-       misses by about 100 ps on the path from the packer's plan register through the take count into the
-       class queue window. ``kd_rs_dec`` and ``kd_link_rx`` have no timing figure yet. No layout has run
-       for the whole design.
+     - Measured after synthesis only (``make synth UNIT=...``, slow corner, ideal clock). Before the packer
+       plan was pipelined, ``kd_link_tx`` missed by about 100 ps on the path from the plan register through
+       the take count into the class queue window; the pipelined packer has not been timed again.
+       ``kd_rs_dec`` and ``kd_link_rx`` have no timing figure yet. No layout has run for the whole design.
    * - LL latency at x8
      - The 14-cycle LL figure is a requirement at x16. At x8 the flit slot is 8 cycles and beat 0 takes
-       two, so the figure is expected to exceed 14. It has not been measured yet.
+       two, and ``ll_cut_x8`` measures 18 cycles. The test reports the figure and does not fail on it.
+   * - CI time
+     - A CI run takes about half an hour against the ten minutes aimed at, most of it in building the
+       top-level testbench and the mutant copies.
 
 Features not yet built
 ----------------------

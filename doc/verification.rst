@@ -149,3 +149,15 @@ new text and the test that catches it. They are deliberate test bugs and are app
 never to the product. The rows of a unit join ``make mutants`` (and so CI) once its own tests pass; those
 units are named in ``dv/mutants/enabled.list``. A build error or a wall-clock time-out is not a kill; the
 testbench's cycle watchdog is.
+
+A survivor gets a new test, or is proved equivalent with ``scripts/mutants.py equiv`` (eqy on the mutated
+module against the original), or is waived with a reason in the table's last column; at most two are
+waived. Mutant 10 (a replication width in ``kd_ll_port``) is proved equivalent by eqy. Mutant 13 (one more
+pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a beat, which the
+segment rules exclude) is waived.
+
+Formal proofs and coverage
+--------------------------
+
+The SymbiYosys proofs and the coverage target are not part of the tree yet; ``known_issues.rst`` lists
+them.

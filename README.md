@@ -59,13 +59,21 @@ CI runs `.ci/run`, which installs the Python packages and runs `make lint`, `mak
 
 ## Measured results
 
+Each figure comes from the command beside it on seed 1 (top-level tests at ``PHY_DLY=8`` unless the test
+sets its own). Misses are in `doc/known_issues.rst`.
+
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
+| LL latency, input handshake to the peer's first output beat, x16, bulk saturated | 13 cycles | 14 | `make test TEST=ll_cut` |
+| LL latency at x8 | 18 cycles | 14 (x16 figure; known miss) | `make test TEST=ll_cut_x8` |
+| LL verdict after the last beat, at most two errors per codeword | 10 cycles | 10 | `make test TEST=fec16_storm` |
+| LL verdict after the last beat, any correctable pattern | 23 cycles | 40 | `make test TEST=fec16_storm` |
+| longest gap without payload in a mode or width switch | 48 cycles | 256 | `make test TEST=mode_walk` |
+| stream goodput, 16 parity, errors in every codeword, four channels | 96.3% | 97% | `make test TEST=stream_goodput` (known issue) |
 | decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
 | decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
 | receive pins to raw beat 0 at x16 | 3 cycles | 3 (budget) | `make test TEST=lane_train_bringup` |
-| LL take to beat 0 at the packer output | 2 cycles | | `make test TEST=link_tx_packer` |
-| packer slot use, four stream channels, 1,024-byte packets, 16 parity | 97.6% | 97% | `make test TEST=link_tx_packer` |
-| packer slot use, one stream channel | 94.8% | 97% | `make test TEST=link_tx_packer_1ch` (known issue) |
+| packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.8% | 97% | `make test TEST=link_tx_packer_1ch` |
+| packer slot use, four stream channels | 97.6% | 97% | `make test TEST=link_tx_packer` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
 | `kd_tx_fec` worst setup slack after synthesis, slow corner | +141 ps | 0 | `make synth UNIT=kd_tx_fec` |
