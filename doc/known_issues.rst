@@ -50,6 +50,9 @@ Features not yet built
      - reason
    * - ``make coverage``
      - The coverage target (90% of lines and branches, the test plan's cover points) does not exist yet.
+   * - ``make formal``
+     - The SymbiYosys proofs (ordering and nothing lost in the FIFOs and class queues, the ack window, the
+       replay window) are not in the tree yet, and neither are their concurrent twins run in Verilator.
    * - Retry pipeline model
      - The second Murphi model, of the retry controller's pipeline cycle by cycle, is not written. The
        mode-switch model has one direction only, so the rule for a retrain while either direction is still
