@@ -24,9 +24,6 @@ Failing tests and missed targets
      - At link-down the transmit class queues keep a message whose start has already been sent, and its
        assertion ``a_valid_stable`` fires when the bridges drop their valid. After link-up the rest of that
        message would be sent without its start. The queues must drop partial messages at link-down.
-   * - ``dr7_nak_wrap``
-     - The directed NAK of the oldest flit at the sequence wrap does not yet reach a full window of 64
-       outstanding flits before the NAK arrives. The same case passes in the unit test ``link_tx_retry``.
    * - Timing at 480 MHz
      - Measured after synthesis only (``make synth UNIT=...``, slow corner, ideal clock). Before the packer
        plan was pipelined, ``kd_link_tx`` missed by about 100 ps on the path from the plan register through

@@ -69,7 +69,10 @@ sets its own). Misses are in `doc/known_issues.rst`.
 | LL verdict after the last beat, at most two errors per codeword | 10 cycles | 10 | `make test TEST=fec16_storm` |
 | LL verdict after the last beat, any correctable pattern | 23 cycles | 40 | `make test TEST=fec16_storm` |
 | longest gap without payload in a mode or width switch | 48 cycles | 256 | `make test TEST=mode_walk` |
-| stream goodput, 16 parity, errors in every codeword, four channels | 96.3% | 97% | `make test TEST=stream_goodput` (known issue) |
+| stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 92.5% | 97% | `make test TEST=stream_goodput` (known issue) |
+| stream goodput, same, four channels | 96.3% | 97% | `make test TEST=stream_goodput` (known issue) |
+| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 96.9% of the error-free run | 95% | `make test TEST=replay_goodput` |
+| LL latency, back-to-back LL messages | 13 cycles | 14 | `make test TEST=dr5_ll_b2b` |
 | decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
 | decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
 | receive pins to raw beat 0 at x16 | 3 cycles | 3 (budget) | `make test TEST=lane_train_bringup` |
