@@ -79,4 +79,19 @@ sets its own). Misses are in `doc/known_issues.rst`.
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.8% | 97% | `make test TEST=link_tx_packer_1ch` |
 | packer slot use, four stream channels | 97.6% | 97% | `make test TEST=link_tx_packer` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| `kd_tx_fec` worst setup slack after synthesis, slow corner | +141 ps | 0 | `make synth UNIT=kd_tx_fec` |
+
+Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
+These runs were made on the units as they stood during development and have not been repeated on the final
+RTL of `kd_lane`, `kd_train`, `kd_regs` and `kd_ll_port`. `kd_link_tx` missed (about -100 ps) before its
+packer was pipelined and has not been timed since; `kd_rs_dec`, `kd_link_rx` and the whole design have no
+figure yet.
+
+| unit | cells | worst setup slack |
+| --- | --- | --- |
+| `kd_tx_fec` | 39,828 | +141 ps |
+| `kd_axi_bridge` | 145,263 | +657 ps |
+| `kd_stream` | 15,728 | +306 ps |
+| `kd_ll_port` | 6,823 | +441 ps |
+| `kd_lane` | 61,258 | +591 ps |
+| `kd_train` | 11,173 | +385 ps |
+| `kd_regs` | 6,387 | +756 ps |
