@@ -154,7 +154,9 @@ A survivor gets a new test, or is proved equivalent with ``scripts/mutants.py eq
 module against the original), or is waived with a reason in the table's last column; at most two are
 waived. Mutant 10 (a replication width in ``kd_ll_port``) is proved equivalent by eqy. Mutant 13 (one more
 pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a beat, which the
-segment rules exclude) is waived.
+segment rules exclude) is waived. Mutant 3 (in ``kd_rs_enc``) is waived too: it changes only parity symbols
+8 to 15 in the 8-parity and FEC-off modes, which ``kd_tx_fec`` never writes into the flit, but eqy compares
+the parity nets inside and could not prove it.
 
 Formal proofs and coverage
 --------------------------
