@@ -24,6 +24,13 @@ Failing tests and missed targets
      - At link-down the transmit class queues keep a message whose start has already been sent, and its
        assertion ``a_valid_stable`` fires when the bridges drop their valid. After link-up the rest of that
        message would be sent without its start. The queues must drop partial messages at link-down.
+   * - Mutants of six units
+     - The rows drawn for ``kd_flit_packer``, ``kd_retry``, ``kd_rs_dec``, ``kd_lane``, ``kd_train`` and
+       ``kd_regs`` (14 to 30) are in the table but not yet in CI. Mutants 14, 15 and 16 of the packer survive
+       ``link_tx_packer``: a tie in the credit report selection, the continuation test of the two-fragment
+       rule, and one extra loop pass in the credit report. Mutant 15 shows a gap in the packer test, which
+       needs a case where the rule decides. Mutants 17 and 18 of ``kd_retry`` are killed; 19 to 30 had not
+       finished their run.
    * - Timing at 480 MHz
      - Measured after synthesis only (``make synth UNIT=...``, slow corner, ideal clock). Before the packer
        plan was pipelined, ``kd_link_tx`` missed by about 100 ps on the path from the plan register through

@@ -146,8 +146,9 @@ Mutants
 Thirty one-line RTL faults are drawn once by ``scripts/mutants.py`` with ``shuf`` across the units, half in
 control logic, each with an operator from a fixed list, and kept in ``dv/mutants/mutants.tsv`` as old text,
 new text and the test that catches it. They are deliberate test bugs and are applied to a copy of the tree,
-never to the product. The rows of a unit join ``make mutants`` (and so CI) once its own tests pass; those
-units are named in ``dv/mutants/enabled.list``. A build error or a wall-clock time-out is not a kill; the
+never to the product. The rows of a unit join ``make mutants`` (and so CI) once its own tests pass and its
+rows are killed, proved equivalent or waived; those units are named in ``dv/mutants/enabled.list``, and the
+units still outside are in ``known_issues.rst``. A build error or a wall-clock time-out is not a kill; the
 testbench's cycle watchdog is.
 
 A survivor gets a new test, or is proved equivalent with ``scripts/mutants.py equiv`` (eqy on the mutated
