@@ -4,8 +4,10 @@ export DESIGN_NAME      ?= kd_adapter
 export DESIGN_NICKNAME  ?= $(DESIGN_NAME)
 export KD_ROOT          ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# Nested -f lists are expanded here; paths are relative to the repository root
 export KD_FILELIST      ?= rtl/kd_adapter.f
-export VERILOG_FILES     = $(foreach f,$(shell grep -v "^\s*\#" $(KD_ROOT)/$(KD_FILELIST)),$(KD_ROOT)/$(f))
+kd_files = $(if $(1),$(foreach w,$(shell sed 's:\#.*::;s://.*::' $(KD_ROOT)/$(1)),$(if $(filter %.f,$(w)),$(call kd_files,$(w)),$(filter-out -f,$(w)))))
+export VERILOG_FILES     = $(foreach f,$(call kd_files,$(KD_FILELIST)),$(KD_ROOT)/$(f))
 export VERILOG_DEFINES   = -D KD_ASAP7_MACROS
 export SDC_FILE          = $(KD_ROOT)/syn/constraint.sdc
 
@@ -28,3 +30,12 @@ export MACRO_PLACE_HALO  = 2 2
 export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.55
 export TNS_END_PERCENT   = 100
+
+# Repairs run on estimated parasitics and the sign-off check on extracted ones, so they keep a margin
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+
+# Constant tables (the CRC correction term, 256 x 32, and the decoder's GF tables) are read-only and map to
+# logic. Every RAM sits behind kd_ram_1r1w or kd_ram_1p, so raising the inferred-memory limit for them admits
+# no RAM that should be a macro.
+export SYNTH_MEMORY_MAX_BITS = 8192

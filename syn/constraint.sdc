@@ -1,13 +1,22 @@
-# 480 MHz on the single clock; ports at 30% of the period either side
+# 480 MHz on the single clock
 set clk_period 2083
-set io_max [expr {$clk_period * 0.30}]
-set io_min 20
-
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Jitter and margin on setup; a hold check compares one edge, so it keeps only a skew margin
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
+
+# PORTS
+# The neighbour of every port is a register on the same clock tree. Its logic takes up to 30% of
+# the period. Delays are taken from the clock pin of one of our own registers, so that after clock
+# tree synthesis the neighbour is clocked with our insertion delay rather than at the clock port.
+# The minimum delays are a register's clock-to-output time (input) and its hold time (output).
+set io_max [expr {$clk_period * 0.30}]
+set io_min_in 20
+set io_min_out -20
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
-set_input_delay -max $io_max -clock core_clock $inputs
-set_input_delay -min $io_min -clock core_clock $inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+set_input_delay -max $io_max -clock core_clock -reference_pin $reference $inputs
+set_input_delay -min $io_min_in -clock core_clock -reference_pin $reference $inputs
+set_output_delay -max $io_max -clock core_clock -reference_pin $reference [all_outputs]
+set_output_delay -min $io_min_out -clock core_clock -reference_pin $reference [all_outputs]

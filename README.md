@@ -95,3 +95,8 @@ figure yet.
 | `kd_lane` | 61,258 | +591 ps |
 | `kd_train` | 11,173 | +385 ps |
 | `kd_regs` | 6,387 | +756 ps |
+
+Layout (`make pnr UNIT=kd_regs`, stock OpenROAD flow through routing): every net routed, no router DRC
+violation, worst setup slack +681 ps (slow) and +732 ps (fast), worst hold slack +31.7 ps (slow) and
++16.1 ps (fast). That run used a hold repair margin of 50 ps; the config now keeps 20 ps and the run has not
+been repeated. No other unit has been laid out.
