@@ -9,7 +9,7 @@ PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth pnr mutants mutants-draw clean
+.PHONY: all lint test elab model formal synth pnr mutants clean
 
 all: lint test elab
 
@@ -25,6 +25,9 @@ elab:
 
 model:
 	bash model/run.sh
+
+formal:
+	bash formal/run.sh
 
 synth:
 	bash syn/run_synth.sh $(UNIT)

@@ -54,9 +54,12 @@ Features not yet built
      - reason
    * - ``make coverage``
      - The coverage target (90% of lines and branches, the test plan's cover points) does not exist yet.
-   * - ``make formal``
-     - The SymbiYosys proofs (ordering and nothing lost in the FIFOs and class queues, the ack window, the
-       replay window) are not in the tree yet, and neither are their concurrent twins run in Verilator.
+   * - ``make formal`` in CI
+     - The SymbiYosys proofs (``doc/formal.rst``) run with ``make formal`` outside CI; their concurrent twins
+       run in ``make test``. ``formal_rx_msgbuf`` fails at seed 3: random initial state drives both RAM
+       enables of ``kd_rx_msgbuf`` onto one address during reset and the RAM wrapper's collision assertion
+       fires; the RAM enables should be gated by reset. The retry timer and the retrain after
+       ``REPLAY_LIMIT`` replays are not proved.
    * - Retry pipeline model
      - The second Murphi model, of the retry controller's pipeline cycle by cycle, is not written. The
        mode-switch model has one direction only, so the rule for a retrain while either direction is still

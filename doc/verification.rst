@@ -162,5 +162,6 @@ the parity nets inside and could not prove it.
 Formal proofs and coverage
 --------------------------
 
-The SymbiYosys proofs and the coverage target are not part of the tree yet; ``known_issues.rst`` lists
-them.
+``make formal`` runs the SymbiYosys proofs described in ``formal.rst``; each property also runs as
+concurrent SVA in a Verilator test (``formal_*`` in ``dv/tests.list``). The coverage target is not part of
+the tree yet; ``known_issues.rst`` lists it.

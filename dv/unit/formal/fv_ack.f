@@ -1,0 +1,3 @@
+rtl/pkg/kd_pkg.sv
+formal/ack/kd_fv_ack.sv
+dv/unit/formal/tb_fv_ack.sv

@@ -50,6 +50,7 @@ the OpenROAD flow scripts with ASAP7 for synthesis and layout.
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the drawn RTL faults of the units in `dv/mutants/enabled.list`, each against its test |
+| `make formal` | the SymbiYosys proofs of `doc/formal.rst` (outside CI, about 6 minutes) |
 | `make model` | the Murphi models of the replay and mode-switch protocol (rumur; outside CI, about 10 minutes) |
 | `make synth UNIT=kd_rs_dec` | ASAP7 synthesis of one unit or the whole design and slow-corner timing |
 | `make pnr UNIT=kd_regs` | the stock OpenROAD flow through routing for one unit |
