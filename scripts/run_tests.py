@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -31,7 +32,12 @@ def read_list(path):
             if not line:
                 continue
             fields = shlex.split(line)
-            tests.append({"name": fields[0], "top": fields[1], "flist": fields[2], "gen": fields[3:]})
+            fixed = {k: int(v) for k, v in (f.split("=", 1) for f in fields[3:] if re.match(r"(seed|phy_dly)=\d+$", f))}
+            gen = [f for f in fields[3:] if not re.match(r"(seed|phy_dly)=\d+$", f)]
+            # An entry named test.tag runs test with the seed and channel delay fixed in its line
+            tests.append({"name": fields[0], "plusarg": fields[0].split(".", 1)[0], "top": fields[1],
+                          "flist": fields[2], "gen": gen, "seed": fixed.get("seed"),
+                          "phy_dly": fixed.get("phy_dly")})
     return tests
 
 
@@ -90,18 +96,20 @@ def run_one(test, args, root, build_root):
     binary, build_log = build(test, root, build_root, args.build_jobs)
     if binary is None:
         return test["name"], "FAIL", f"build failed, see {os.path.relpath(build_log, root)}", time.time() - start
-    run_dir = os.path.join(build_root, "run", f"{test['name']}_s{args.seed}_d{args.phy_dly}")
+    seed = args.seed if test["seed"] is None else test["seed"]
+    phy_dly = args.phy_dly if test["phy_dly"] is None else test["phy_dly"]
+    run_dir = os.path.join(build_root, "run", f"{test['name']}_s{seed}_d{phy_dly}")
     os.makedirs(run_dir, exist_ok=True)
     log_path = os.path.join(run_dir, "sim.log")
     with open(log_path, "w") as log:
         if test["gen"]:
             gen = [sys.executable, os.path.join(root, test["gen"][0]), *test["gen"][1:],
-                   "--seed", str(args.seed), "--out", run_dir]
+                   "--seed", str(seed), "--out", run_dir]
             result = subprocess.run(gen, cwd=root, stdout=log, stderr=subprocess.STDOUT)
             if result.returncode != 0:
                 return test["name"], "FAIL", "vector generator failed", time.time() - start
-        cmd = [binary, f"+TEST={test['name']}", f"+SEED={args.seed}", f"+PHY_DLY={args.phy_dly}",
-               "+verilator+rand+reset+2", f"+verilator+seed+{args.seed + 1}"]
+        cmd = [binary, f"+TEST={test['plusarg']}", f"+SEED={seed}", f"+PHY_DLY={phy_dly}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"]
         try:
             result = subprocess.run(cmd, cwd=run_dir, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=args.timeout)
