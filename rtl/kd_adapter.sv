@@ -579,6 +579,7 @@ module kd_adapter
       .i_tx_en            (tx_en),
       .i_init             (init),
       .i_abort            (abort),
+      .i_link_down        (link_down),
       .i_mode             (mode),
       .i_sw_req           (sw_req),
       .i_sw_mode          (sw_mode),
