@@ -291,8 +291,9 @@ module kd_pack_plan
     return r;
   endfunction
 
-  // At init the queues are empty, so no plan is lost and credit starts full. The state selects
-  // reach about 1,700 bits, so each slice of the state has its own copy of them.
+  // Init starts from the reset state, because the queues have dropped every message, partly sent
+  // ones too, and credit starts full. The state selects reach about 1,700 bits, so each slice of
+  // the state has its own copy of them.
   localparam int unsigned VAR_W = $bits(kd_var_t);
   localparam int unsigned SLICE_W = (VAR_W + COPIES - 1) / COPIES;
 
@@ -313,7 +314,7 @@ module kd_pack_plan
   assign next_ll_bits = var_bits_t'(next_ll);
   assign start_bits = var_bits_t'(new_pass(next, i_pack_end, 1'b0, 1'b0));
   assign start_ll_bits = var_bits_t'(new_pass(next_ll, i_pack_end, 1'b1, 1'b0));
-  assign init_bits = var_bits_t'(new_pass(next, i_pack_end, 1'b1, 1'b1));
+  assign init_bits = var_bits_t'(new_pass(kd_var_t'('0), i_pack_end, 1'b1, 1'b1));
 
   for (genvar k = 0; k < COPIES; k++) begin : g_slice
     (* keep *)

@@ -79,6 +79,7 @@ module tb_link_tx_packer;
     ) u_msgq (
         .i_clk       (clk),
         .i_rst_n     (rst_n),
+        .i_link_down (1'b0),  // the link is never taken down here
         .i_valid     (cls_valid[c]),
         .o_ready     (cls_ready[c]),
         .i_line      (cls_line[c]),
