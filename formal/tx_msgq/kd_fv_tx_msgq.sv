@@ -11,6 +11,7 @@ module kd_fv_tx_msgq
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,
+    input logic                   i_link_down,
     input logic                   i_valid,
     input kd_line_t               i_line,
     input logic     [        4:0] i_take,
@@ -25,7 +26,7 @@ module kd_fv_tx_msgq
   // The harness has no outputs, so that a proof task keeps only the logic its own properties read.
   logic ready;
   // verilator lint_off UNUSEDSIGNAL
-  kd_txq_t win;  // eom_bytes is never driven and not checked
+  kd_txq_t win;
   // verilator lint_on UNUSEDSIGNAL
   logic [1:0] msg_exists;
   logic [1:0] msg_done;
@@ -38,6 +39,7 @@ module kd_fv_tx_msgq
   ) dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_link_down (i_link_down),
       .i_valid     (i_valid),
       .o_ready     (ready),
       .i_line      (i_line),
@@ -62,6 +64,7 @@ module kd_fv_tx_msgq
   logic [IDX_W-1:0] probe_in_rel;
   logic probe_in_line;
   logic probe_last_r;  // the probe is the last word of its message
+  logic [1:0] probe_bytes_r;  // bytes of the probe's line, for a message end
   logic line_ok;
 
   assign push = i_valid && ready;
@@ -97,8 +100,9 @@ module kd_fv_tx_msgq
     end
   end
 
+  // A link-down drops everything, so the stream starts again at 0
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_link_down) begin
       in_index_r   <= '0;
       out_index_r  <= '0;
       open_r       <= 1'b0;
@@ -108,8 +112,10 @@ module kd_fv_tx_msgq
     end else begin
       out_index_r <= out_index_r + IDX_W'(i_take);
       msg_done_r  <= msg_done_r + MSG_W'(ends_taken);
-      if (push && probe_in_line)
-        probe_last_r <= i_line.eom && (probe_in_rel == IDX_W'(push_words - 5'd1));
+      if (push && probe_in_line) begin
+        probe_last_r  <= i_line.eom && (probe_in_rel == IDX_W'(push_words - 5'd1));
+        probe_bytes_r <= i_line.bytes[1:0];
+      end
       if (push) begin
         in_index_r <= in_index_r + IDX_W'(push_words);
         open_r     <= !i_line.eom;
@@ -144,7 +150,7 @@ module kd_fv_tx_msgq
   logic [4:0] take_q;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_link_down) begin
       win_start_r  <= '0;
       pushed_q_r   <= '0;
       seen_index_r <= '0;
@@ -171,7 +177,9 @@ module kd_fv_tx_msgq
   assign window_ok = !probe_shown || win.data[32*probe_rel[3:0]+:PROBE_W] == i_probe_value;
   assign eom_ok = (!win.eom || 5'(win.eom_word) < win.avail) &&
       (!probe_shown || (probe_last_r ? (win.eom && IDX_W'(win.eom_word) <= probe_rel) :
-      !(win.eom && IDX_W'(win.eom_word) == probe_rel)));
+      !(win.eom && IDX_W'(win.eom_word) == probe_rel))) &&
+      (!probe_shown || !probe_last_r || IDX_W'(win.eom_word) != probe_rel ||
+      win.eom_bytes == probe_bytes_r);
 
   always_comb begin
     logic [MSG_W-1:0] msg;
@@ -257,6 +265,7 @@ module kd_fv_tx_msgq
             inv_probe_ok = 1'b0;
           if (probe_last_r != (dut.line_eom_r[slot] && rel == IDX_W'(words - 5'd1)))
             inv_end_ok = 1'b0;
+          if (probe_last_r && dut.line_bytes_r[slot] != probe_bytes_r) inv_end_ok = 1'b0;
         end
         if (dut.line_eom_r[slot]) begin
           if (!msg_ended_r[msg] || msg_end_r[msg] != base + IDX_W'(words) - IDX_W'(1))
@@ -294,9 +303,9 @@ module kd_fv_tx_msgq
       i_probe_value
   )));
   u_line_rules :
-  assume property (@(posedge i_clk) !i_rst_n || !push || line_ok);
+  assume property (@(posedge i_clk) !i_rst_n || i_link_down || !push || line_ok);
   u_take_shown :
-  assume property (@(posedge i_clk) !i_rst_n || (take_q <= win.avail &&
+  assume property (@(posedge i_clk) !i_rst_n || i_link_down || (take_q <= win.avail &&
       IDX_W'(i_take) <= in_index_r - out_index_r));
 
   a_window_order :
@@ -336,9 +345,9 @@ module kd_fv_tx_msgq
       i_probe_value
   ));
   u_line_rules :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) push |-> line_ok);
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down) push |-> line_ok);
   u_take_shown :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down)
       IDX_W'(i_take) <= in_index_r - out_index_r ##1 $past(
       i_take
   ) <= win.avail);

@@ -9,6 +9,7 @@ module kd_link_tx
     input  logic     i_tx_en,
     input  logic     i_init,
     input  logic     i_abort,
+    input  logic     i_link_down,
     input  kd_mode_t i_mode,
     input  logic     i_sw_req,
     input  kd_mode_t i_sw_mode,
@@ -68,17 +69,18 @@ module kd_link_tx
   kd_msg_desc_t [NUM_CLASSES-1:0]                desc1;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    logic [          1:0]      msg_exists;
-    logic [          1:0]      msg_done;
+    logic [          1:0]                  msg_exists;
+    logic [          1:0]                  msg_done;
     logic [          1:0][MSG_WORDS_W-1:0] msg_words;
-    logic [          1:0][1:0] msg_bytes;
-    logic [MSG_PTR_W-1:0]      msg_head;
+    logic [          1:0][            1:0] msg_bytes;
+    logic [MSG_PTR_W-1:0]                  msg_head;
 
     kd_tx_msgq #(
         .DEPTH(MSGQ_DEPTH)
     ) u_msgq (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
+        .i_link_down (i_link_down),
         .i_valid     (i_cls_valid[c]),
         .o_ready     (o_cls_ready[c]),
         .i_line      (i_cls_line[c]),
@@ -98,7 +100,7 @@ module kd_link_tx
     // ASSERTIONS
 `ifndef SYNTHESIS
     a_plan_not_behind :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down)
         MSG_PTR_W'(sent_msg[c] - msg_head) <= MSG_PTR_W'(MSGQ_DEPTH));
 `endif
   end

@@ -88,9 +88,9 @@ module kd_retry
       ack_r <= '0;
       nak_r <= 1'b0;
     end else begin
-      ack_valid_r <= i_peer_ack_valid;
+      ack_valid_r <= i_peer_ack_valid && !i_init;
       ack_r <= i_peer_ack;
-      nak_r <= i_peer_nak;
+      nak_r <= i_peer_nak && !i_init;
     end
   end
 
@@ -209,12 +209,16 @@ module kd_retry
         timer_r      <= '0;
       end
 
+      // A header of the old link seen at init is dropped, and so are its events
       if (i_init) begin
         newest_r <= '1;
         last_acked_r <= '1;
         replaying_r <= 1'b0;
         timer_r <= '0;
         stalls_r <= '0;
+        o_retrain_req <= 1'b0;
+        o_evt_replay <= 1'b0;
+        o_evt_bad_ack <= 1'b0;
       end
     end
   end

@@ -9,6 +9,7 @@ module kd_tx_msgq
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_link_down, // drop every line and message held
 
     // line stream from the bridge
     input  logic     i_valid,
@@ -20,12 +21,12 @@ module kd_tx_msgq
     input  logic    [4:0] i_take,
 
     // message descriptors for the planner
-    input  logic [MSG_W-1:0]                  i_plan_msg,
-    output logic [      1:0]                  o_msg_exists,  // [0] message at i_plan_msg, [1] the one after
-    output logic [      1:0]                  o_msg_done,
-    output logic [      1:0][MSG_WORDS_W-1:0] o_msg_words,   // words queued so far
-    output logic [      1:0][            1:0] o_msg_bytes,   // bytes in the last word minus one
-    output logic [MSG_W-1:0]                  o_msg_head     // oldest message still in the FIFO
+    input logic [MSG_W-1:0] i_plan_msg,
+    output logic [1:0] o_msg_exists,  // [0] message at i_plan_msg, [1] the one after
+    output logic [1:0] o_msg_done,
+    output logic [1:0][MSG_WORDS_W-1:0] o_msg_words,  // words queued so far
+    output logic [1:0][1:0] o_msg_bytes,  // bytes in the last word minus one
+    output logic [MSG_W-1:0] o_msg_head  // oldest message still in the FIFO
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
@@ -37,6 +38,7 @@ module kd_tx_msgq
   words_t line_data_r[DEPTH];
   logic [4:0] line_words_r[DEPTH];  // 1 to 16
   logic line_eom_r[DEPTH];
+  logic [1:0] line_bytes_r[DEPTH];  // bytes in the last word minus one
 
   logic [PTR_W-1:0] head_r;
   logic [PTR_W-1:0] tail_r;
@@ -53,7 +55,7 @@ module kd_tx_msgq
   assign push_words = i_line.eom ? 5'(i_line.bytes[5:2]) + 5'd1 : 5'd16;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ready_en_r <= 1'b0;
+    if (!i_rst_n || i_link_down) ready_en_r <= 1'b0;
     else ready_en_r <= 1'b1;
   end
 
@@ -61,6 +63,7 @@ module kd_tx_msgq
     if (push) begin
       line_words_r[tail_r] <= push_words;
       line_eom_r[tail_r]   <= i_line.eom;
+      line_bytes_r[tail_r] <= i_line.bytes[1:0];
     end
   end
 
@@ -78,7 +81,7 @@ module kd_tx_msgq
   for (genvar w = 0; w < WORDS; w++) begin : g_stage
     (* keep *)
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_link_down) begin
         stage_valid_r[w] <= 1'b0;
         stage_idx_r[w]   <= '0;
       end else begin
@@ -143,7 +146,7 @@ module kd_tx_msgq
   assign count_nxt = count_after_pop + CNT_W'(push);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_link_down) begin
       head_r   <= '0;
       tail_r   <= '0;
       count_r  <= '0;
@@ -170,7 +173,7 @@ module kd_tx_msgq
   for (genvar w = 0; w < WORDS; w++) begin : g_copy
     (* keep *)
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_link_down) begin
         head_copy_r[w]   <= '0;
         offset_copy_r[w] <= '0;
         rem0_copy_r[w]   <= '0;
@@ -185,7 +188,7 @@ module kd_tx_msgq
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_link_down) begin
       rem0_r <= '0;
       rem01_r <= '0;
       count_win_r <= '0;
@@ -206,7 +209,8 @@ module kd_tx_msgq
       for (int i = 0; i < DEPTH; i++) begin
         logic hit;
         hit = (head_copy_r[w] == PTR_W'(i));
-        for (int k = 0; k < 3; k++) win_line[k][w] = win_line[k][w] | ({32{hit}} & line_data_r[PTR_W'(i+k)][w]);
+        for (int k = 0; k < 3; k++)
+        win_line[k][w] = win_line[k][w] | ({32{hit}} & line_data_r[PTR_W'(i+k)][w]);
       end
     end
   end
@@ -254,17 +258,20 @@ module kd_tx_msgq
     if (rem0_r != 7'd0 && line_eom_r[wh0]) begin
       win_nxt.eom = (rem0_r <= 7'd16);
       win_nxt.eom_word = 4'(rem0_r - 7'd1);
+      win_nxt.eom_bytes = line_bytes_r[wh0];
     end else if (rem01_r != rem0_r && line_eom_r[wh1] && rem01_r <= 7'd16) begin
       win_nxt.eom = 1'b1;
       win_nxt.eom_word = 4'(rem01_r - 7'd1);
+      win_nxt.eom_bytes = line_bytes_r[wh1];
     end else if (rem012 != rem01_r && line_eom_r[wh2] && rem012 <= 7'd16) begin
       win_nxt.eom = 1'b1;
       win_nxt.eom_word = 4'(rem012 - 7'd1);
+      win_nxt.eom_bytes = line_bytes_r[wh2];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_win <= '0;
+    if (!i_rst_n || i_link_down) o_win <= '0;
     else o_win <= win_nxt;
   end
 
@@ -281,7 +288,7 @@ module kd_tx_msgq
   assign msg_open_valid = (msg_tail_r != msg_head_r) && !msg_done_r[msg_open];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_link_down) begin
       msg_head_r <= '0;
       msg_tail_r <= '0;
     end else begin
@@ -304,15 +311,18 @@ module kd_tx_msgq
     end
   end
 
-  logic [MSG_W-1:0] plan_ahead;
+  // A planner left behind by a link-down sees no message until its init
+  logic [MSG_W-1:0] msg_live;
+  logic [MSG_W-1:0] plan_rel;
   logic [PTR_W-1:0] plan_idx0;
   logic [PTR_W-1:0] plan_idx1;
 
-  assign plan_ahead = msg_tail_r - i_plan_msg;
+  assign msg_live = msg_tail_r - msg_head_r;
+  assign plan_rel = i_plan_msg - msg_head_r;
   assign plan_idx0 = PTR_W'(i_plan_msg);
   assign plan_idx1 = PTR_W'(i_plan_msg + MSG_W'(1));
-  assign o_msg_exists[0] = (plan_ahead >= MSG_W'(1));
-  assign o_msg_exists[1] = (plan_ahead >= MSG_W'(2));
+  assign o_msg_exists[0] = (plan_rel < msg_live);
+  assign o_msg_exists[1] = (plan_rel + MSG_W'(1) < msg_live);
   assign o_msg_done[0] = msg_done_r[plan_idx0];
   assign o_msg_done[1] = msg_done_r[plan_idx1];
   assign o_msg_words[0] = msg_words_r[plan_idx0];
@@ -326,7 +336,7 @@ module kd_tx_msgq
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ready);
   a_take_le_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 7'(i_take) <= cum[2]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down) 7'(i_take) <= cum[2]);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_msg_bound :
@@ -337,10 +347,15 @@ module kd_tx_msgq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && !i_line.som |-> msg_open_valid);
   a_open_before_som :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push && i_line.som |-> !msg_open_valid);
+  // the bridge withdraws a line at link-down
   a_valid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |=> i_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down)
+      i_valid && !o_ready |=> i_valid && $stable(
       i_line
   ));
+  a_empty_after_link_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_down |=> count_r == '0 && msg_tail_r == msg_head_r && !o_ready);
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module tb_fv_tx_msgq;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
+  logic i_link_down;
   logic i_valid;
   kd_line_t i_line;
   logic [4:0] i_take;
@@ -24,6 +25,7 @@ module tb_fv_tx_msgq;
   ) harness (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_link_down  (i_link_down),
       .i_valid      (i_valid),
       .i_line       (i_line),
       .i_take       (i_take),
@@ -40,9 +42,13 @@ module tb_fv_tx_msgq;
     if (cycles > WATCHDOG) $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycles);
   end
 
-  // Word label: the stream position, inverted in the upper half
+  // Word label: the stream position, inverted in the upper half and marked with the stream number,
+  // except the probed word, which keeps the probe value
+  int unsigned stream = 0;
+
   function automatic logic [31:0] label(int unsigned index);
-    return {~16'(index), 16'(index)};
+    if (index == 32'(i_probe_index)) return i_probe_value;
+    return {~16'(index) ^ 16'(stream * 32'h3B1), 16'(index)};
   endfunction
 
   // COVERAGE
@@ -52,6 +58,7 @@ module tb_fv_tx_msgq;
   int unsigned three_line_takes = 0;
   int unsigned words_checked = 0;
   int unsigned errors = 0;
+  int unsigned cuts = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -71,11 +78,14 @@ module tb_fv_tx_msgq;
     int unsigned words;
     int unsigned prev_take;
     int unsigned room;
+    int unsigned msg_start;
+    int unsigned cut_at;
     logic will_accept;
     logic [31:0] expect_word;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
     i_rst_n = 1'b0;
+    i_link_down = 1'b0;
     i_valid = 1'b0;
     i_line = '0;
     i_take = '0;
@@ -87,7 +97,11 @@ module tb_fv_tx_msgq;
       i_valid = 1'b0;
       i_take = '0;
       i_probe_index = IDX_W'($urandom_range(0, 600));
-      i_probe_value = label(32'(i_probe_index));
+      i_probe_value = {~i_probe_index, i_probe_index};
+      stream = 0;
+      msg_start = 0;
+      // every other run takes the link down once, in a message whose start has been taken
+      cut_at = (epoch % 2 == 1) ? $urandom_range(100, EPOCH_CYCLES - 200) : EPOCH_CYCLES;
       in_index = 0;
       out_index = 0;
       msg_left = 0;
@@ -97,6 +111,37 @@ module tb_fv_tx_msgq;
       i_rst_n = 1'b1;
       for (int cycle = 0; cycle < EPOCH_CYCLES; cycle++) begin
         @(negedge i_clk);
+
+        // link-down: the source withdraws, stray takes are ignored, and the next stream starts on a
+        // message boundary with nothing of the cut message left
+        if (cycle >= int'(cut_at) && msg_left != 0 && out_index > msg_start) begin
+          int unsigned down;
+          down = $urandom_range(1, 4);
+          cut_at = EPOCH_CYCLES;
+          cuts++;
+          i_valid = 1'b0;
+          i_link_down = 1'b1;
+          for (int d = 0; d < int'(down); d++) begin
+            i_take = 5'($urandom_range(0, 16));
+            @(negedge i_clk);
+          end
+          i_link_down = 1'b0;
+          i_take = '0;
+          stream++;
+          in_index = 0;
+          out_index = 0;
+          msg_left = 0;
+          msg_start = 0;
+          prev_take = 0;
+          will_accept = 1'b0;
+          @(negedge i_clk);
+          if (harness.ready != 1'b1 || harness.win.avail != '0 || harness.msg_exists != '0 ||
+              harness.msg_head != '0) begin
+            $display("TEST FAILED: queue not empty after the link-down: avail %0d exists %b head %0d",
+                     harness.win.avail, harness.msg_exists, harness.msg_head);
+            errors++;
+          end
+        end
 
         // words taken at the last edge are at the front of this window
         for (int j = 0; j < int'(prev_take); j++) begin
@@ -117,6 +162,7 @@ module tb_fv_tx_msgq;
           if (i_valid) begin
             i_line.som = (msg_left == 0);
             if (msg_left == 0) begin
+              msg_start = in_index;
               msg_left = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : $urandom_range(1, 70);
               // now and then end a message on the probe
               if (32'(i_probe_index) >= in_index && 32'(i_probe_index) - in_index < 70 &&
@@ -144,10 +190,11 @@ module tb_fv_tx_msgq;
     end
     @(negedge i_clk);
     $display(
-        "RESULT formal_tx_msgq words_checked=%0d probes_shown=%0d probes_last=%0d full_cycles=%0d two_ends=%0d",
-        words_checked, probes_shown, probes_last, full_cycles, three_line_takes);
+        "RESULT formal_tx_msgq words_checked=%0d probes_shown=%0d probes_last=%0d full_cycles=%0d two_ends=%0d cuts=%0d",
+        words_checked, probes_shown, probes_last, full_cycles, three_line_takes, cuts);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d word errors", errors);
-    if (probes_shown == 0 || probes_last == 0 || full_cycles == 0 || three_line_takes == 0)
+    if (probes_shown == 0 || probes_last == 0 || full_cycles == 0 || three_line_takes == 0 ||
+        cuts == 0)
       $fatal(1, "TEST FAILED: coverage not reached");
     $display("TEST PASSED");
     $finish;

@@ -14,6 +14,7 @@ module tb_link_tx_retry;
   logic tx_en;
   logic init;
   logic abort;
+  logic link_down;
   kd_mode_t mode;
   logic sw_req;
   kd_mode_t sw_mode;
@@ -61,6 +62,7 @@ module tb_link_tx_retry;
       .i_tx_en            (tx_en),
       .i_init             (init),
       .i_abort            (abort),
+      .i_link_down        (link_down),
       .i_mode             (mode),
       .i_sw_req           (sw_req),
       .i_sw_mode          (sw_mode),
@@ -99,6 +101,12 @@ module tb_link_tx_retry;
       .o_width            (width)
   );
 
+  logic [NC-1:0] queue_empty;
+
+  for (genvar c = 0; c < NC; c++) begin : g_queue
+    assign queue_empty[c] = (u_dut.g_class[c].u_msgq.count_r == '0);
+  end
+
   // CONFIGURATION
   int seed;
   int errors = 0;
@@ -121,6 +129,9 @@ module tb_link_tx_retry;
   int corrupt_idle_next;
   bit quiet;
   int free_delay;
+  bit chan_cut;  // the link is down: nothing reaches the peer and no header comes back
+  int inject_q;  // peer header driven next cycle: 1 the first, 2 the second of an init check
+  logic [ACK_W-1:0] inject_ack[2];
 
   function automatic void fail(string msg);
     $display("TEST FAILED cycle %0d: %s", cycle, msg);
@@ -156,6 +167,15 @@ module tb_link_tx_retry;
       cls_valid <= '0;
     end else begin
       for (int c = 0; c < NC; c++) begin
+        // the bridge withdraws its line at link-down and starts the next message afresh
+        if (link_down) begin
+          cls_valid[c] <= 1'b0;
+          if (src_off[c] != 0) begin
+            src_msg[c]++;
+            src_new_msg(c);
+          end
+          continue;
+        end
         if (cls_valid[c] && cls_ready[c]) begin
           if (src_off[c] == 0) exp_len[c].push_back(src_len[c]);
           src_off[c] = src_off[c] + 64;
@@ -572,7 +592,7 @@ module tb_link_tx_retry;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !chan_cut) begin
       while (chan_q.size() != 0 && chan_q[0].arrive <= cycle) begin
         sent_t   s;
         kd_hdr_t h;
@@ -624,7 +644,12 @@ module tb_link_tx_retry;
   always @(posedge clk) begin
     peer_ack_valid <= 1'b0;
     peer_credit_valid <= 1'b0;
-    if (rst_n) begin
+    if (rst_n && inject_q != 0) begin
+      peer_ack_valid <= 1'b1;
+      peer_ack <= inject_ack[inject_q-1];
+      peer_nak <= 1'b1;
+    end
+    if (rst_n && !chan_cut) begin
       for (int c = 0; c < NC; c++) begin
         while (free_due[c].size() != 0 && free_due[c][0] <= cycle) begin
           void'(free_due[c].pop_front());
@@ -688,11 +713,39 @@ module tb_link_tx_retry;
   end
 
   // PHASES
+  // Peer and scoreboard as for a fresh link
+  function automatic void peer_restart();
+    for (int c = 0; c < NC; c++) begin
+      exp_len[c].delete();
+      free_due[c].delete();
+      used_lines[c] = 0;
+      freed_total[c] = 0;
+      rx_msg[c] = src_msg[c];
+      rx_off[c] = 0;
+    end
+    ll_tag_q.delete();
+    ll_len_q.delete();
+    ll_data_q.delete();
+    ll_take_cycle_q.delete();
+    chan_q.delete();
+    hdr_q.delete();
+    corrupt_seq_q.delete();
+    corrupt_next_payload = 0;
+    for (int i = 0; i < 1024; i++) orig_valid[i] = 0;
+    any_sent = 0;
+    newest_sent = '1;
+    last_acked_tb = '1;
+    peer_expected = '0;
+    peer_nak_open = 0;
+    peer_nak_due = 0;
+  endfunction
+
   task automatic do_reset();
-    rst_n  <= 1'b0;
-    tx_en  <= 1'b0;
-    init   <= 1'b0;
-    abort  <= 1'b0;
+    rst_n <= 1'b0;
+    tx_en <= 1'b0;
+    init <= 1'b0;
+    abort <= 1'b0;
+    link_down <= 1'b1;
     sw_req <= 1'b0;
     repeat (3) @(posedge clk);
     for (int c = 0; c < NC; c++) begin
@@ -729,8 +782,9 @@ module tb_link_tx_retry;
   endtask
 
   task automatic link_up(kd_mode_t m);
-    mode  <= m;
+    mode <= m;
     tx_en <= 1'b1;
+    link_down <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -789,6 +843,9 @@ module tb_link_tx_retry;
     corrupt_idle_next = 0;
     quiet = 0;
     free_delay = 30;
+    chan_cut = 0;
+    inject_q = 0;
+    link_down = 1'b1;
     traffic('1, 1, 600);
     tx_en = 1'b0;
     init = 1'b0;
@@ -1036,6 +1093,65 @@ module tb_link_tx_retry;
     link_up(m);
     repeat (3000) @(posedge clk);
     drain();
+
+    // 17. link-down with messages partly sent: the queues drop them, headers of the old link that
+    // meet the init are dropped with their events, and every class starts on a message after link-up
+    traffic('1, 200, 600);
+    begin
+      int cut;
+      int unacked;
+      int replays_at_init;
+      int bad_acks_at_init;
+      int msgs_before[NC];
+      cut = 0;
+      while (cut == 0) begin
+        @(posedge clk);
+        for (int c = 0; c < NC; c++) if (rx_off[c] != 0) cut++;
+      end
+      unacked  = seq_dist(newest_sent, last_acked_tb);
+      chan_cut = 1;
+      link_down <= 1'b1;
+      abort <= 1'b1;
+      tx_en <= 1'b0;
+      @(posedge clk);
+      abort <= 1'b0;
+      repeat (40) @(posedge clk);
+      if (unacked == 0) fail("no flit unacked at the link-down");
+      for (int c = 0; c < NC; c++) begin
+        if (u_dut.o_cls_ready[c]) fail($sformatf("class %0d ready while the link is down", c));
+        if (!queue_empty[c])
+          fail($sformatf("class %0d queue holds lines while the link is down", c));
+      end
+      // a NAK inside the old window, then an ack outside the new one in the init cycle
+      inject_ack[0] = ACK_W'(last_acked_tb);
+      inject_ack[1] = ACK_W'(5);
+      inject_q <= 1;
+      @(posedge clk);
+      inject_q <= 2;
+      replays_at_init  = evt_replay_count;
+      bad_acks_at_init = evt_bad_ack_count;
+      @(posedge clk);
+      inject_q <= 0;
+      init <= 1'b1;
+      @(posedge clk);
+      init <= 1'b0;
+      repeat (10) @(posedge clk);
+      if (evt_replay_count != replays_at_init) fail("replay event after init");
+      if (evt_bad_ack_count != bad_acks_at_init) fail("bad ack event after init");
+      if (u_dut.u_retry.replaying_r || u_dut.u_retry.ack_valid_r)
+        fail("old header acted on after init");
+      peer_restart();
+      for (int c = 0; c < NC; c++) msgs_before[c] = rx_msg[c];
+      chan_cut = 0;
+      link_up('{WIDTH_X16, FEC_P16});
+      repeat (3000) @(posedge clk);
+      drain();
+      for (int c = 0; c < NC; c++)
+      if (rx_msg[c] == msgs_before[c])
+        fail($sformatf("class %0d delivered nothing after link-up", c));
+      $display("phase 17 done: %0d classes cut mid-message, %0d flits unacked at the link-down",
+               cut, unacked);
+    end
 
     if (nak_in_replay == 0) fail("no NAK arrived during a replay");
     if (ack_passed_pointer == 0) fail("no ack passed the replay pointer");
