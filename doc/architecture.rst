@@ -76,6 +76,12 @@ turns its lines into a window of the next 16 words, from which the packer takes 
 cycle. At the receiver each delivered beat carries up to three fragment descriptors (``kd_frag_t``), and
 each class buffer assembles its fragments into lines, starting every message on a new line.
 
+A transmit queue stores message words back to back in a ring of sixteen column RAMs, word ``s`` of the
+ring in column ``s mod 16``. The 16 words of a window therefore always lie in different columns, and each
+column reads one word per cycle. A column's read address is formed from the packer's take in the same
+cycle, so a take still moves the window seen two cycles later. Word counts, ends and byte counts of the
+lines stay in flops.
+
 Transmit path
 -------------
 
@@ -153,3 +159,6 @@ undefined in the macros, so the wrapper asserts that it never happens.
    * - AXI receive buffers
      - 128, 32, 128 and 32 lines of 512 bits
      - 1R1W
+   * - transmit class queues
+     - 8 x 16 columns of 16 x 32
+     - 1R1W, one 32x46 register file per column

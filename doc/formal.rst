@@ -170,7 +170,10 @@ Transmit class queue
 The harness follows the window timing of ``kd_tx_msgq``: the window in a cycle starts after the takes up to
 two cycles back and shows lines pushed up to three cycles back. The line source sends full lines except the
 last of a message and marks SOM and EOM in message order. A take uses only words that the next window
-shows.
+shows. ``i_link_down`` is free. While it is high the line source and the takes are unconstrained, and the
+model starts a new stream at word 0 and message 0, so every property also covers the first messages after a
+link-down. The induction invariants read the probe's row of each column RAM through the wrapper's
+simulation array, and the column's read register when the probe lies in the next window.
 
 .. list-table::
    :header-rows: 1
@@ -186,14 +189,14 @@ shows.
      - ``avail`` never exceeds 16 or the words pushed and not taken, and is not 0 while such words exist
    * - ``a_window_eom``
      - ``window``
-     - ``eom`` and ``eom_word`` mark the first message end in the window
+     - ``eom`` and ``eom_word`` mark the first message end in the window, and ``eom_bytes`` carries the
+       byte count of that message's last word
    * - ``a_descriptors``
      - ``messages``
      - ``o_msg_head``, and words, end and bytes of every live message named by ``i_plan_msg``, match the
        model
 
-Left out: ``o_win.eom_bytes``, which the queue never drives and no unit reads, and sizes above 4 lines (the
-design uses 16).
+Left out: sizes above 4 lines (the design uses 16).
 
 Receive class buffer
 ~~~~~~~~~~~~~~~~~~~~
@@ -285,7 +288,9 @@ was never reached.
      - 150,000 cycles of packer slots and peer headers with flowing, starved and NAK phases, stray fields,
        retrains and link-ups; a full window across the wrap and a NAK of its oldest flit must occur
    * - ``formal_tx_msgq``
-     - 60 runs of random messages and takes; every taken word is checked against its label
+     - 60 runs of random messages and takes; every taken word is checked against its label. Every other run
+       takes the link down for 1 to 4 cycles, with stray takes, in a message whose start has been taken,
+       and checks that the queue is empty afterwards and that the next stream starts on a message boundary
    * - ``formal_rx_msgbuf``
      - 40 runs of packer-like fragments under credit, with link-ups; every word and message bound of every
        line is checked

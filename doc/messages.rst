@@ -164,7 +164,12 @@ Link-down
 The bridge reads out and drops every line of its four receive classes while ``link_down`` is high. After
 link-up each receiver drops lines until one with ``som``, so a message cut by the link-down is never
 parsed. While the link is down the bridge offers no transmit lines, and a line offered but not taken when
-the link went down is withdrawn; the transmit queues drop what they hold.
+the link went down is withdrawn.
+
+The transmit class queues drop every line and message they hold while ``link_down`` is high, including a
+message whose first lines have already been sent, and take no line. At ``init`` the packer starts again
+from the first message of each empty queue, so after link-up every class starts with a line that has
+``som`` set.
 
 - The subordinate port answers every read and write outstanding at link-down, and every request it
   accepts while the link is down, with SLVERR: ``len+1`` R beats with ``rlast`` on the last, or one B

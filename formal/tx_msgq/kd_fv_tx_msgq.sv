@@ -6,6 +6,7 @@ module kd_fv_tx_msgq
     parameter int unsigned DEPTH = 4,
     parameter int unsigned PROBE_W = 32,  // probe bits compared
     localparam int unsigned PTR_W = $clog2(DEPTH),
+    localparam int unsigned SLOT_W = PTR_W + 4,
     localparam int unsigned MSG_W = PTR_W + 1,
     localparam int unsigned IDX_W = 16
 ) (
@@ -204,7 +205,15 @@ module kd_fv_tx_msgq
   logic inv_msgs_ok;
   logic inv_pipe_ok;
 
-  // Window registers: copies of the head position and the words left in the first two lines
+  // The probe's row of every column RAM
+  logic [BEAT_WORDS-1:0][PROBE_W-1:0] probe_col;
+
+  for (genvar c = 0; c < BEAT_WORDS; c++) begin : g_probe
+    assign probe_col[c] = dut.g_col[c].u_ram.mem[i_probe_index[SLOT_W-1:4]][PROBE_W-1:0];
+  end
+
+  // Window registers: the head position, the column of the first window word and the words left in
+  // the first two lines
   always_comb begin
     logic [2:0] lines;
     logic [6:0] rem0;
@@ -223,16 +232,11 @@ module kd_fv_tx_msgq
     rem01 = rem0 + ((lines >= 3'd2) ? 7'(dut.line_words_r[dut.head_r+PTR_W'(1)]) : 7'd0);
     if (3'(dut.count_win_r) != lines || dut.rem0_r != rem0 || dut.rem01_r != rem01)
       inv_pipe_ok = 1'b0;
+    if (dut.head_win_r != dut.head_r || dut.wr_slot_r != SLOT_W'(in_index_r) ||
+        dut.rd_slot_r != SLOT_W'(out_index_r))
+      inv_pipe_ok = 1'b0;
     for (int w = 0; w < WORDS; w++) begin
-      if (dut.stage_valid_r[w] != (in_index_r != pushed_q_r) ||
-          (dut.stage_valid_r[w] && dut.stage_idx_r[w] != dut.tail_r - PTR_W'(1)))
-        inv_pipe_ok = 1'b0;
-    end
-    for (int w = 0; w < WORDS; w++) begin
-      if (dut.head_copy_r[w] != dut.head_r || dut.offset_copy_r[w] != dut.offset_r ||
-          dut.rem0_copy_r[w] != ((rem0 > 7'd16) ? 5'd16 : 5'(rem0)) ||
-          dut.rem01_copy_r[w] != ((rem01 > 7'd16) ? 5'd16 : 5'(rem01)))
-        inv_pipe_ok = 1'b0;
+      if (dut.col_sel_r[w] != 4'(out_index_r) + 4'(w)) inv_pipe_ok = 1'b0;
     end
   end
 
@@ -258,11 +262,7 @@ module kd_fv_tx_msgq
           inv_lines_ok = 1'b0;
         if (k == 0 && 5'(dut.offset_r) >= words) inv_lines_ok = 1'b0;
         if (rel < IDX_W'(words) && (k != 0 || rel >= IDX_W'(dut.offset_r))) begin
-          // the newest line sits in the staging register for a cycle after its push
-          if (dut.stage_valid_r[rel[3:0]] && dut.stage_idx_r[rel[3:0]] == slot) begin
-            if (dut.stage_data_r[rel[3:0]][PROBE_W-1:0] != i_probe_value) inv_probe_ok = 1'b0;
-          end else if (dut.line_data_r[slot][rel[3:0]][PROBE_W-1:0] != i_probe_value)
-            inv_probe_ok = 1'b0;
+          if (probe_col[i_probe_index[3:0]] != i_probe_value) inv_probe_ok = 1'b0;
           if (probe_last_r != (dut.line_eom_r[slot] && rel == IDX_W'(words - 5'd1)))
             inv_end_ok = 1'b0;
           if (probe_last_r && dut.line_bytes_r[slot] != probe_bytes_r) inv_end_ok = 1'b0;
@@ -276,6 +276,11 @@ module kd_fv_tx_msgq
       end
     end
     if (base != in_index_r) inv_lines_ok = 1'b0;
+    // the column RAM output read for the next window, for a probe pushed before that read
+    if (IDX_W'(i_probe_index - out_index_r) < IDX_W'(WORDS) &&
+        IDX_W'(i_probe_index - out_index_r) < IDX_W'(pushed_q_r - out_index_r) &&
+        dut.col_rd_data[i_probe_index[3:0]][PROBE_W-1:0] != i_probe_value)
+      inv_probe_ok = 1'b0;
     if (MSG_W'(msg_tail_r - msg) != MSG_W'(open_r)) inv_msgs_ok = 1'b0;
     for (int m = 0; m < MSGS; m++) begin
       if (MSG_W'(MSG_W'(m) - msg_done_r) < MSG_W'(msg_tail_r - msg_done_r)) begin
@@ -304,9 +309,11 @@ module kd_fv_tx_msgq
   )));
   u_line_rules :
   assume property (@(posedge i_clk) !i_rst_n || i_link_down || !push || line_ok);
+  // A take in the cycle before a link-down still has to fit the window shown next
+  u_take_stored :
+  assume property (@(posedge i_clk) !i_rst_n || i_link_down || IDX_W'(i_take) <= in_index_r - out_index_r);
   u_take_shown :
-  assume property (@(posedge i_clk) !i_rst_n || i_link_down || (take_q <= win.avail &&
-      IDX_W'(i_take) <= in_index_r - out_index_r));
+  assume property (@(posedge i_clk) !i_rst_n || take_q <= win.avail);
 
   a_window_order :
   assert property (@(posedge i_clk) !i_rst_n || window_ok);
@@ -346,11 +353,11 @@ module kd_fv_tx_msgq
   ));
   u_line_rules :
   assume property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down) push |-> line_ok);
-  u_take_shown :
+  u_take_stored :
   assume property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down)
-      IDX_W'(i_take) <= in_index_r - out_index_r ##1 $past(
-      i_take
-  ) <= win.avail);
+      IDX_W'(i_take) <= in_index_r - out_index_r);
+  u_take_shown :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) take_q <= win.avail);
 
   a_window_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_ok);

@@ -1,4 +1,4 @@
-// Transmit class queue: line staging FIFO, word window for the packer and message descriptors for its planner.
+// Transmit class queue: word ring in RAM, word window for the packer and message descriptors for its planner.
 module kd_tx_msgq
   import kd_pkg::*;
   import kd_ltx_pkg::*;
@@ -31,11 +31,12 @@ module kd_tx_msgq
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned WORDS = BEAT_WORDS;
+  localparam int unsigned COL_W = $clog2(WORDS);
+  localparam int unsigned SLOT_W = PTR_W + COL_W;
 
   typedef logic [WORDS-1:0][31:0] words_t;
 
-  // STORAGE
-  words_t line_data_r[DEPTH];
+  // LINES
   logic [4:0] line_words_r[DEPTH];  // 1 to 16
   logic line_eom_r[DEPTH];
   logic [1:0] line_bytes_r[DEPTH];  // bytes in the last word minus one
@@ -64,36 +65,6 @@ module kd_tx_msgq
       line_words_r[tail_r] <= push_words;
       line_eom_r[tail_r]   <= i_line.eom;
       line_bytes_r[tail_r] <= i_line.bytes[1:0];
-    end
-  end
-
-  // Line data is written a cycle after the push from a staging register, with one copy of the
-  // write select per word, because a single enable would load 512 flops. The window never reads
-  // a line in the cycle after its push.
-  words_t stage_data_r;
-  logic [WORDS-1:0] stage_valid_r;
-  logic [WORDS-1:0][PTR_W-1:0] stage_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    stage_data_r <= i_line.data;
-  end
-
-  for (genvar w = 0; w < WORDS; w++) begin : g_stage
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_link_down) begin
-        stage_valid_r[w] <= 1'b0;
-        stage_idx_r[w]   <= '0;
-      end else begin
-        stage_valid_r[w] <= push;
-        stage_idx_r[w]   <= tail_r;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (stage_valid_r[w] && stage_idx_r[w] == PTR_W'(i)) line_data_r[i][w] <= stage_data_r[w];
-      end
     end
   end
 
@@ -159,40 +130,80 @@ module kd_tx_msgq
     end
   end
 
+  // WORD RING
+  // Words are stored back to back in sixteen column RAMs, word slot s in column s mod 16, so the
+  // sixteen words of a window always lie in different columns. Each column reads the row of its
+  // window word from the next read slot, so the data arrives with the window registers.
+  logic [SLOT_W-1:0] wr_slot_r;  // slot of the next word pushed
+  logic [SLOT_W-1:0] rd_slot_r;  // slot of the next word taken
+  logic [SLOT_W-1:0] rd_slot_nxt;
+  logic [WORDS-1:0] col_wr_en;
+  logic [WORDS-1:0][PTR_W-1:0] col_wr_row;
+  words_t col_wr_data;
+  logic [WORDS-1:0] col_rd_en;
+  logic [WORDS-1:0][PTR_W-1:0] col_rd_row;
+  words_t col_rd_data;
+
+  assign rd_slot_nxt = rd_slot_r + SLOT_W'(i_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_down) begin
+      wr_slot_r <= '0;
+      rd_slot_r <= '0;
+    end else begin
+      rd_slot_r <= rd_slot_nxt;
+      if (push) wr_slot_r <= wr_slot_r + SLOT_W'(push_words);
+    end
+  end
+
+  // A column skips its read when it is written in the same cycle. Its word was pushed in this
+  // cycle, so no window shows it yet, and the macros leave such a read undefined.
+  always_comb begin
+    for (int c = 0; c < WORDS; c++) begin
+      logic [COL_W-1:0] word;
+      word = COL_W'(c) - wr_slot_r[COL_W-1:0];
+      col_wr_en[c] = push && (5'(word) < push_words);
+      col_wr_row[c] = wr_slot_r[SLOT_W-1:COL_W] + PTR_W'(COL_W'(c) < wr_slot_r[COL_W-1:0]);
+      col_wr_data[c] = i_line.data[32*word+:32];
+      col_rd_row[c] = rd_slot_nxt[SLOT_W-1:COL_W] + PTR_W'(COL_W'(c) < rd_slot_nxt[COL_W-1:0]);
+      col_rd_en[c] = !(col_wr_en[c] && col_wr_row[c] == col_rd_row[c]);
+    end
+  end
+
+  for (genvar c = 0; c < WORDS; c++) begin : g_col
+    kd_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(32)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (col_wr_en[c]),
+        .i_wr_addr(col_wr_row[c]),
+        .i_wr_data(col_wr_data[c]),
+        .i_rd_en  (col_rd_en[c]),
+        .i_rd_addr(col_rd_row[c]),
+        .o_rd_data(col_rd_data[c])
+    );
+  end
+
   // WINDOW REGISTERS
-  // The head pointer selects 1,536 bits, so each source word gets its own copy of it, and each
-  // window word its own copy of the shift counts. A line pushed in the last cycle shows a cycle later.
-  logic [WORDS-1:0][PTR_W-1:0] head_copy_r;
-  logic [WORDS-1:0][3:0] offset_copy_r;
-  logic [WORDS-1:0][4:0] rem0_copy_r;
-  logic [WORDS-1:0][4:0] rem01_copy_r;
+  // Each window word has its own copy of the column select. A line pushed in the last cycle
+  // shows a cycle later.
+  logic [PTR_W-1:0] head_win_r;
+  logic [WORDS-1:0][COL_W-1:0] col_sel_r;
   logic [6:0] rem0_r;
   logic [6:0] rem01_r;
   logic [CNT_W-1:0] count_win_r;
 
-  for (genvar w = 0; w < WORDS; w++) begin : g_copy
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_link_down) begin
-        head_copy_r[w]   <= '0;
-        offset_copy_r[w] <= '0;
-        rem0_copy_r[w]   <= '0;
-        rem01_copy_r[w]  <= '0;
-      end else begin
-        head_copy_r[w]   <= head_nxt;
-        offset_copy_r[w] <= offset_nxt;
-        rem0_copy_r[w]   <= (rem0_nxt > 7'd16) ? 5'd16 : 5'(rem0_nxt);
-        rem01_copy_r[w]  <= (rem01_nxt > 7'd16) ? 5'd16 : 5'(rem01_nxt);
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_down) begin
+      head_win_r <= '0;
+      for (int j = 0; j < WORDS; j++) col_sel_r[j] <= COL_W'(j);
       rem0_r <= '0;
       rem01_r <= '0;
       count_win_r <= '0;
     end else begin
+      head_win_r <= head_nxt;
+      for (int j = 0; j < WORDS; j++) col_sel_r[j] <= rd_slot_nxt[COL_W-1:0] + COL_W'(j);
       rem0_r <= rem0_nxt;
       rem01_r <= rem01_nxt;
       count_win_r <= count_after_pop;
@@ -200,43 +211,10 @@ module kd_tx_msgq
   end
 
   // WINDOW
-  // Line k of the window is the line k after the head; source word w of it is selected with copy w.
-  words_t win_line[3];
-
-  always_comb begin
-    for (int k = 0; k < 3; k++) win_line[k] = '0;
-    for (int w = 0; w < WORDS; w++) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        logic hit;
-        hit = (head_copy_r[w] == PTR_W'(i));
-        for (int k = 0; k < 3; k++)
-        win_line[k][w] = win_line[k][w] | ({32{hit}} & line_data_r[PTR_W'(i+k)][w]);
-      end
-    end
-  end
-
-  // Window word j takes the head line from the offset on, then the next two lines
   words_t win_words;
 
   always_comb begin
-    for (int j = 0; j < WORDS; j++) begin
-      logic [3:0] sel0;
-      logic [3:0] sel1;
-      logic [3:0] sel2;
-      logic use0;
-      logic use1;
-      sel0 = offset_copy_r[j] + 4'(j);
-      sel1 = 4'(j) - rem0_copy_r[j][3:0];
-      sel2 = 4'(j) - rem01_copy_r[j][3:0];
-      use0 = 5'(j) < rem0_copy_r[j];
-      use1 = !use0 && (5'(j) < rem01_copy_r[j]);
-      win_words[j] = '0;
-      for (int w = 0; w < WORDS; w++) begin
-        win_words[j] = win_words[j] | ({32{use0 && sel0 == 4'(w)}} & win_line[0][w]) |
-            ({32{use1 && sel1 == 4'(w)}} & win_line[1][w]) |
-            ({32{!use0 && !use1 && sel2 == 4'(w)}} & win_line[2][w]);
-      end
-    end
+    for (int j = 0; j < WORDS; j++) win_words[j] = col_rd_data[col_sel_r[j]];
   end
 
   // Valid words and the first message end in the window, for checks
@@ -246,9 +224,9 @@ module kd_tx_msgq
   logic [6:0] rem012;
   kd_txq_t win_nxt;
 
-  assign wh0 = head_copy_r[0];
-  assign wh1 = head_copy_r[0] + PTR_W'(1);
-  assign wh2 = head_copy_r[0] + PTR_W'(2);
+  assign wh0 = head_win_r;
+  assign wh1 = head_win_r + PTR_W'(1);
+  assign wh2 = head_win_r + PTR_W'(2);
   assign rem012 = rem01_r + ((count_win_r >= CNT_W'(3)) ? 7'(line_words_r[wh2]) : 7'd0);
 
   always_comb begin

@@ -116,7 +116,7 @@ module tb_fv_tx_msgq;
         // message boundary with nothing of the cut message left
         if (cycle >= int'(cut_at) && msg_left != 0 && out_index > msg_start) begin
           int unsigned down;
-          down = $urandom_range(1, 4);
+          down   = $urandom_range(1, 4);
           cut_at = EPOCH_CYCLES;
           cuts++;
           i_valid = 1'b0;
@@ -137,8 +137,9 @@ module tb_fv_tx_msgq;
           @(negedge i_clk);
           if (harness.ready != 1'b1 || harness.win.avail != '0 || harness.msg_exists != '0 ||
               harness.msg_head != '0) begin
-            $display("TEST FAILED: queue not empty after the link-down: avail %0d exists %b head %0d",
-                     harness.win.avail, harness.msg_exists, harness.msg_head);
+            $display(
+                "TEST FAILED: queue not empty after the link-down: avail %0d exists %b head %0d",
+                harness.win.avail, harness.msg_exists, harness.msg_head);
             errors++;
           end
         end
