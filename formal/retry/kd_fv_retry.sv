@@ -97,7 +97,8 @@ module kd_fv_retry
       hdr_ack_r   <= '0;
       hdr_nak_r   <= 1'b0;
     end else begin
-      hdr_valid_r <= i_peer_ack_valid;
+      // a header seen at init belongs to the old link and is dropped
+      hdr_valid_r <= i_peer_ack_valid && !i_init;
       hdr_ack_r   <= i_peer_ack;
       hdr_nak_r   <= i_peer_nak;
     end
@@ -140,7 +141,7 @@ module kd_fv_retry
       init_q       <= i_init;
       abort_q      <= i_abort;
       ack_valid_q  <= ack_valid;
-      ack_bad_q    <= hdr_valid_r && !ack_valid;
+      ack_bad_q    <= hdr_valid_r && !ack_valid && !i_init;
       nak_valid_q  <= nak_valid;
       expanded_q   <= expanded;
       last_acked_q <= o_last_acked;
@@ -272,7 +273,7 @@ module kd_fv_retry
   )));
   a_bad_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_evt_bad_ack == $past(
-      hdr_valid_r && !ack_valid
+      hdr_valid_r && !ack_valid && !i_init
   ));
   a_nak_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
