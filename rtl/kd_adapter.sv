@@ -152,6 +152,7 @@ module kd_adapter
   logic init;
   logic abort;
   logic link_down;
+  logic rx_drained;
   kd_mode_t mode;
   logic sw_req;
   kd_mode_t sw_mode;
@@ -525,12 +526,16 @@ module kd_adapter
   );
 
   // LL PORT
+  // The decoder and the receive link layer do not report idle yet, so stale LL copies are not swept.
+  assign rx_drained = 1'b0;
+
   kd_ll_port u_ll_port (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_link_down (link_down),
       .i_abort     (abort),
       .i_rx_en     (rx_en),
+      .i_rx_drained(rx_drained),
       .i_ll_valid  (i_ll_valid),
       .o_ll_ready  (o_ll_ready),
       .i_ll_data   (i_ll_data),
