@@ -1,14 +1,13 @@
 // LL port: input holding register, speculative tap on raw beat 0, copies and verdicts out.
 module kd_ll_port
   import kd_pkg::*;
-#(
-    parameter int unsigned DRAIN_CYCLES = 64  // link-down to the abort sweep of pending copies
-) (
+(
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_link_down,
     input  logic                            i_abort,
     input  logic                            i_rx_en,
+    input  logic                            i_rx_drained,
     // user LL input
     input  logic                            i_ll_valid,
     output logic                            o_ll_ready,
@@ -60,22 +59,18 @@ module kd_ll_port
   localparam int unsigned MSG_LSB = 64;  // message byte 0 is flit byte 8
   localparam int unsigned DESC_LSB = 32;  // descriptor is word 1
   localparam int unsigned VQ_W = LL_IDX_W + LL_TAG_W + 2;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
 
-  // RESET GUARD AND LINK STATE
+  // RESET GUARD
   logic ready_en_r;
   logic port_en;
-  logic down_r;
   logic llo_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_en_r <= 1'b0;
-      down_r     <= 1'b1;
     end else begin
       ready_en_r <= 1'b1;
-      down_r     <= i_link_down;
     end
   end
 
@@ -87,11 +82,12 @@ module kd_ll_port
   logic ll_accept;
   logic flush;
 
-  assign o_ll_ready = port_en && !hold_valid_r && !i_tx_block && !down_r && !i_link_down;
+  // Acceptance and flush both follow i_link_down in the same cycle, so a message accepted in the
+  // first cycle of link-up is sent. A message taken in the cycle the link goes down has left.
+  assign o_ll_ready = port_en && !hold_valid_r && !i_tx_block && !i_link_down;
   assign ll_accept = i_ll_valid && o_ll_ready;
   assign o_tx_valid = hold_valid_r && i_rst_n;
-  // A message taken in the cycle the link goes down has left and is not flushed.
-  assign flush = down_r && hold_valid_r && !i_tx_take;
+  assign flush = i_link_down && hold_valid_r && !i_tx_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,6 +258,7 @@ module kd_ll_port
 
   // ===================== VERDICTS =====================
   logic [INDEXES-1:0] pending_r;  // emitted copies without a verdict
+  logic [INDEXES-1:0] stale_r;  // pending across a link-down, swept once the receiver drains
   logic [INDEXES-1:0][LL_TAG_W-1:0] pending_tag_r;
   logic vq_push;
   logic [VQ_W-1:0] vq_push_data;
@@ -272,16 +269,15 @@ module kd_ll_port
   logic [LL_TAG_W-1:0] vq_tag;
   kd_llv_reason_e vq_reason;
   logic vd_take;
-  logic [DRAIN_W-1:0] drain_r;
-  logic sweep;
+  logic [INDEXES-1:0] sweep_set;
   logic sweep_pick_valid;
   logic [LL_IDX_W-1:0] sweep_pick;
   logic sweep_take;
   logic verdict_load;
   logic [LL_IDX_W-1:0] verdict_index;
 
-  // Verdicts from the link for copies already swept at link-down are dropped.
-  assign vd_take = i_vd_valid && pending_r[i_vd_index];
+  // Every verdict from the receiver is passed on.
+  assign vd_take = i_vd_valid;
 
   // Hidden message: new index and a poison verdict, then the final copy
   assign hidden_assign = port_en && i_fc_valid && i_fc_hidden && !hidden_assigned_r && !tap
@@ -321,20 +317,22 @@ module kd_ll_port
 
   assign vq_pop = !vd_take && !vq_empty;
 
-  // Abort sweep once the link layer has drained after link-down
-  assign sweep  = down_r && (drain_r == DRAIN_W'(DRAIN_CYCLES));
+  // Abort sweep of stale copies once the decoder and the receive link layer have drained. A copy
+  // pending at a link-down keeps its stale mark through a quick link-up, so it is swept at the
+  // next drained cycle and never waits for an index wrap.
+  assign sweep_set = pending_r & stale_r;
 
   always_comb begin
     sweep_pick = '0;
-    sweep_pick_valid = |pending_r;
+    sweep_pick_valid = |sweep_set;
     for (int i = INDEXES - 1; i >= 0; i--) begin
-      if (pending_r[i]) sweep_pick = LL_IDX_W'(i);
+      if (sweep_set[i]) sweep_pick = LL_IDX_W'(i);
     end
   end
 
-  assign sweep_take   = sweep && sweep_pick_valid && !vd_take && vq_empty;
+  assign sweep_take   = i_rx_drained && sweep_pick_valid && !vd_take && vq_empty && !vq_push;
   assign verdict_load = vd_take || vq_pop || sweep_take;
-  assign o_llv_valid = verdict_load && port_en;
+  assign o_llv_valid  = verdict_load && port_en;
   always_comb begin
     if (vd_take) verdict_index = i_vd_index;
     else if (vq_pop) verdict_index = vq_index;
@@ -343,18 +341,22 @@ module kd_ll_port
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_r           <= '0;
       pending_r         <= '0;
+      stale_r           <= '0;
       hidden_assigned_r <= 1'b0;
     end else begin
-      if (!down_r) drain_r <= '0;
-      else if (!sweep) drain_r <= drain_r + 1'b1;
-
       if (hidden_assign) hidden_assigned_r <= 1'b1;
       else if (final_start && i_fc_hidden) hidden_assigned_r <= 1'b0;
 
-      if (verdict_load) pending_r[verdict_index] <= 1'b0;
-      if (tap) pending_r[index_r] <= 1'b1;
+      if (i_link_down) stale_r <= stale_r | pending_r;
+      if (verdict_load) begin
+        pending_r[verdict_index] <= 1'b0;
+        stale_r[verdict_index]   <= 1'b0;
+      end
+      if (tap) begin
+        pending_r[index_r] <= 1'b1;
+        stale_r[index_r]   <= i_link_down;
+      end
     end
   end
 
@@ -387,10 +389,13 @@ module kd_ll_port
 `ifndef SYNTHESIS
   a_hold_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ll_accept |-> !hold_valid_r);
+  // No ready or valid in reset or in the first cycle after it
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !port_en |-> !o_ll_ready && !o_fc_ready);
+  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_ll_ready && !o_fc_ready);
   a_no_valid_in_reset :
-  assert property (@(posedge i_clk) !port_en |-> !o_llo_valid && !o_llv_valid && !o_tx_valid);
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) |-> !o_llo_valid && !o_llv_valid && !o_tx_valid);
   a_take_only_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_take |-> hold_valid_r);
   a_tap_after_copy :
@@ -401,8 +406,10 @@ module kd_ll_port
   a_hidden_index_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hidden_assign |-> !pending_r[index_r]);
   a_verdict_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vd_valid |-> pending_r[i_vd_index]);
+  a_sweep_stale_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_vd_valid |-> pending_r[i_vd_index] || down_r);
+                   sweep_take |-> i_rx_drained && stale_r[sweep_pick]);
   a_verdict_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    vd_take |-> (i_vd_tag == pending_tag_r[i_vd_index]));

@@ -3,7 +3,6 @@ module tb_bridge_ll;
   import kd_pkg::*;
 
   localparam int unsigned WATCHDOG = 300000;
-  localparam int unsigned DRAIN = 64;
 
   // ===================== DUT =====================
   logic i_clk = 1'b0;
@@ -11,6 +10,7 @@ module tb_bridge_ll;
   logic i_link_down = 1'b1;
   logic i_abort = 1'b0;
   logic i_rx_en = 1'b0;
+  logic i_rx_drained = 1'b1;
   logic ll_valid, ll_ready;
   logic [LL_W-1:0] ll_data;
   logic [LL_TAG_W-1:0] ll_tag;
@@ -44,14 +44,13 @@ module tb_bridge_ll;
   logic [1:0] llv_reason;
   logic evt_flush;
 
-  kd_ll_port #(
-      .DRAIN_CYCLES(DRAIN)
-  ) dut (
+  kd_ll_port dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_link_down (i_link_down),
       .i_abort     (i_abort),
       .i_rx_en     (i_rx_en),
+      .i_rx_drained(i_rx_drained),
       .i_ll_valid  (ll_valid),
       .o_ll_ready  (ll_ready),
       .i_ll_data   (ll_data),
@@ -168,6 +167,13 @@ module tb_bridge_ll;
   bit flit_beat_active = 0;  // a flit is between beat 0 and its last beat
   bit req_down = 0;  // take the link down at the next drive edge
   bit req_drop = 0;
+  int unsigned drain_late = 0;  // extra cycles before the receive model reports drained
+  int unsigned drain_wait = 0;
+  bit stale[16];  // pending when the link went down
+  int unsigned late_passed = 0;  // receiver verdicts passed on while the link was down
+  int unsigned quick_ups = 0;
+  int unsigned up_accepts = 0;  // messages accepted in the first cycle of link-up
+  bit link_down_seen = 1;
 
   function automatic bit chance(int unsigned pct);
     return ($urandom_range(0, 99) < pct);
@@ -210,6 +216,7 @@ module tb_bridge_ll;
       pending[i] = 0;
       issued[i] = 0;
       expect_aborted[i] = 0;
+      stale[i] = 0;
     end
     flit_beat = 0;
     cur_copy_seen = 0;
@@ -240,8 +247,12 @@ module tb_bridge_ll;
       if (ll_valid && ll_ready) begin
         held.push_back(ll_msg);
         accepted++;
+        if (link_down_seen) up_accepts++;
         ll_shown = 0;
       end
+      // a message offered in the first cycle of link-up is taken
+      if (link_down_seen && !i_link_down && ll_valid && !tx_valid && !tx_block && !ll_ready)
+        fail("LL input not ready in the first cycle of link-up");
       if (tx_take) begin
         if (held.size() == 0) fail("take with nothing held");
         else begin
@@ -274,6 +285,7 @@ module tb_bridge_ll;
               pending[llo_index] = 1;
               pending_tag[llo_index] = llo_tag;
               pending_since[llo_index] = cycle;
+              stale[llo_index] = i_link_down;
               issued[llo_index] = 0;
               expect_aborted[llo_index] = 0;
               cur_copy_seen = 1;
@@ -304,10 +316,14 @@ module tb_bridge_ll;
         llo_second = 0;
       end
 
-      // verdicts leave in the cycle the receiver issues them
+      // verdicts leave in the cycle the receiver issues them, and none is dropped
       if (vd_valid) begin
         issued[vd_index] = 1;
         issued_reason[vd_index] = vd_reason;
+        if (!(llv_valid && llv_index == vd_index && llv_tag == vd_tag
+              && llv_reason == 2'(vd_reason)))
+          fail($sformatf("receiver verdict for index %0d not passed on", vd_index));
+        if (i_link_down) late_passed++;
       end
       if (llv_valid) begin
         verdicts++;
@@ -320,10 +336,15 @@ module tb_bridge_ll;
             if (llv_reason != 2'(LLV_ABORTED))
               fail("verdict not issued by the receiver and not aborted");
             if (expect_aborted[llv_index]) aborted++;
-            else swept++;
+            else begin
+              swept++;
+              if (!i_rx_drained) fail("sweep before the receiver drained");
+              if (!stale[llv_index]) fail("sweep of a copy emitted after the last link-down");
+            end
           end
           if (llv_reason == 2'(LLV_COMMIT)) commits++;
           pending[llv_index] = 0;
+          stale[llv_index]   = 0;
         end else if (hidden_wait.size() != 0 && llv_reason == 2'(LLV_CORRECTED)
                      && llv_tag == hidden_wait[0].tag) begin
           automatic verdict_t h = hidden_wait.pop_front();
@@ -373,20 +394,24 @@ module tb_bridge_ll;
         if (cur_copy_seen) expect_aborted[cur_copy_index] = 1;
         cur_copy_seen = 0;
       end
+      if (i_link_down) for (int i = 0; i < 16; i++) if (pending[i]) stale[i] = 1;
     end
+    link_down_seen = i_link_down;
   end
 
   // ===================== DRIVE =====================
   always @(negedge i_clk) begin
     if (!i_rst_n) begin
-      ll_valid  <= 0;
-      tx_take   <= 0;
-      tx_block  <= 0;
+      ll_valid <= 0;
+      tx_take <= 0;
+      tx_block <= 0;
       raw_valid <= 0;
-      raw_idx   <= '0;
-      vd_valid  <= 0;
-      fc_valid  <= 0;
-      i_abort   <= 0;
+      raw_idx <= '0;
+      vd_valid <= 0;
+      fc_valid <= 0;
+      i_abort <= 0;
+      i_rx_drained <= 1;
+      drain_wait = 0;
       ll_shown = 0;
       fc_shown = 0;
       flit_beat = 0;
@@ -539,6 +564,18 @@ module tb_bridge_ll;
       end
       if (!fc_shown && fc_q.size() != 0) fc_shown = 1;
       fc_valid <= fc_shown;
+
+      // drained: no flit in the model, nothing scheduled, then a late delay
+      if ((rx_running && i_rx_en) || flit_beat != 0 || vd_sched.size() != 0 || fc_q.size() != 0)
+      begin
+        drain_wait = drain_late;
+        i_rx_drained <= 0;
+      end else if (drain_wait != 0) begin
+        drain_wait--;
+        i_rx_drained <= 0;
+      end else begin
+        i_rx_drained <= 1;
+      end
       if (fc_shown) begin
         fc_hidden <= fc_q[0].hidden;
         fc_index <= fc_q[0].index;
@@ -605,19 +642,39 @@ module tb_bridge_ll;
     wait_verdicts(2000);
     beat_gap = 1;
 
-    // Link-down with copies pending: the receive model loses its verdicts
-    for (int episode = 0; episode < 6; episode++) begin
+    // Link-down with copies pending. In even episodes the receive model loses its verdicts and the
+    // port sweeps once drained, in odd ones the verdicts keep arriving through the link-down.
+    // Drained may come late, and every fourth episode brings the link up before it.
+    for (int episode = 0; episode < 12; episode++) begin
+      automatic bit quick = (episode % 4 == 3);
+      automatic int unsigned waited = 0;
       rx_running = 1;
       repeat ($urandom_range(50, 400)) @(posedge i_clk);
-      req_drop = (episode % 2 == 0);
-      req_down = 1;
+      req_drop   = (episode % 2 == 0);
+      drain_late = (episode % 3 == 1) ? $urandom_range(100, 400) : $urandom_range(0, 3);
+      req_down   = 1;
       while (req_down) @(posedge i_clk);
-      repeat (DRAIN + 40) @(posedge i_clk);
-      if (pending_count() != 0) fail("copies still pending after the drain at link-down");
-      drop_verdicts = 0;
-      wait_verdicts(500);
-      run_link($urandom_range(10, 100));
+      if (quick) begin
+        // up again while the receiver still holds old verdicts or stale copies wait
+        repeat ($urandom_range(2, 12)) @(posedge i_clk);
+        drop_verdicts = 0;
+        quick_ups++;
+        run_link($urandom_range(100, 300));
+        stop_rx();
+        wait_verdicts(2000);
+      end else begin
+        while (!i_rx_drained && waited < 2000) begin
+          @(posedge i_clk);
+          waited++;
+        end
+        repeat (40) @(posedge i_clk);
+        if (pending_count() != 0) fail("copies still pending after the receiver drained");
+        drop_verdicts = 0;
+        wait_verdicts(500);
+        run_link($urandom_range(10, 100));
+      end
     end
+    drain_late = 0;
     stop_rx();
     wait_verdicts(2000);
 
@@ -637,8 +694,12 @@ module tb_bridge_ll;
     $display(
         "RESULT ll accepted %0d taken %0d flushed %0d, worst first beat %0d cycles after raw beat 0",
         accepted, taken, flushed, max_first_delay);
-    if (swept == 0 || aborted == 0 || hiddens == 0 || flushed == 0)
+    $display(
+        "RESULT ll receiver verdicts during link-down %0d, quick link-ups %0d, accepts at link-up %0d",
+        late_passed, quick_ups, up_accepts);
+    if (swept == 0 || aborted == 0 || hiddens == 0 || flushed == 0 || late_passed == 0)
       fail("a verdict path was not exercised");
+    if (up_accepts == 0) fail("no message offered in the first cycle of link-up");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
