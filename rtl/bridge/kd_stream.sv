@@ -35,21 +35,18 @@ module kd_stream
   localparam int unsigned CH_W = 2;
   localparam int unsigned DATA_W = 512;
   localparam int unsigned KEEP_W = DATA_W / 8;
-  localparam int unsigned IN_W = DATA_W + KEEP_W + 1 + CH_W;
+  localparam int unsigned IN_W = DATA_W + KEEP_W + 1 + CH_W + 1;
   localparam int unsigned OUT_W = DATA_W + KEEP_W + 1 + CH_W + 1;
 
-  // RESET GUARD AND LINK STATE
+  // RESET GUARD
   logic ready_en_r;
   logic port_en;
-  logic down_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_en_r <= 1'b0;
-      down_r     <= 1'b1;
     end else begin
       ready_en_r <= 1'b1;
-      down_r     <= i_link_down;
     end
   end
 
@@ -64,6 +61,7 @@ module kd_stream
   logic head_last;
   logic [CH_W-1:0] head_dest;
   logic head_drop;
+  logic head_down;  // the beat was accepted while the link was down
   logic [CHANNELS-1:0] mid_r;  // channel is inside a packet at the input
   logic [CHANNELS-1:0] taint_r;  // rest of the current packet is discarded
   logic [6:0] head_bytes;
@@ -80,10 +78,10 @@ module kd_stream
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_push (i_s_axis_tvalid && o_s_axis_tready),
-      .i_data ({i_s_axis_tdata, i_s_axis_tkeep, i_s_axis_tlast, i_s_axis_tdest}),
+      .i_data ({i_s_axis_tdata, i_s_axis_tkeep, i_s_axis_tlast, i_s_axis_tdest, i_link_down}),
       .o_full (in_full),
       .i_pop  (in_pop),
-      .o_data ({head_data, head_keep, head_last, head_dest}),
+      .o_data ({head_data, head_keep, head_last, head_dest, head_down}),
       .o_empty(in_empty),
       .o_count()
   );
@@ -97,7 +95,8 @@ module kd_stream
     end
   end
 
-  assign head_drop = down_r || taint_r[head_dest];
+  // A beat is discarded when the link was down as it was accepted, or is down as it leaves.
+  assign head_drop = head_down || i_link_down || taint_r[head_dest];
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
@@ -121,10 +120,10 @@ module kd_stream
         if (in_pop && (head_dest == CH_W'(c))) begin
           mid_r[c] <= !head_last;
           if (head_drop) taint_r[c] <= !head_last;
-          else taint_r[c] <= taint_r[c] || (down_r && mid_r[c]);
+          else taint_r[c] <= taint_r[c] || (i_link_down && mid_r[c]);
         end else begin
           // A packet cut by link-down loses its tail too.
-          taint_r[c] <= taint_r[c] || (down_r && mid_r[c]);
+          taint_r[c] <= taint_r[c] || (i_link_down && mid_r[c]);
         end
       end
     end
@@ -168,8 +167,8 @@ module kd_stream
   end
 
   assign grant_line = i_rx_line[grant];
-  assign cut = busy_r && down_r;
-  assign forward = grant_valid && !down_r && !out_full;
+  assign cut = busy_r && i_link_down;
+  assign forward = grant_valid && !i_link_down && !out_full;
   assign out_push = forward || (cut && !out_full);
 
   always_comb begin
@@ -186,7 +185,7 @@ module kd_stream
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       if (!port_en) o_rx_ready[c] = 1'b0;
-      else if (down_r || stale[c]) o_rx_ready[c] = 1'b1;
+      else if (i_link_down || stale[c]) o_rx_ready[c] = 1'b1;
       else o_rx_ready[c] = forward && (grant == CH_W'(c));
     end
   end
@@ -198,7 +197,7 @@ module kd_stream
       rr_r     <= '0;
       resync_r <= '1;
     end else begin
-      if (down_r) resync_r <= '1;
+      if (i_link_down) resync_r <= '1;
       else begin
         for (int c = 0; c < CHANNELS; c++) begin
           if (i_rx_valid[c] && i_rx_line[c].som) resync_r[c] <= 1'b0;
@@ -256,15 +255,20 @@ module kd_stream
   ));
   a_packet_starts_with_som :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) forward && !busy_r |-> grant_line.som);
+  // No ready or valid in reset or in the first cycle after it
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !port_en |-> !o_s_axis_tready && (o_rx_ready == '0));
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) |-> !o_s_axis_tready && (o_rx_ready == '0));
   a_no_valid_in_reset :
-  assert property (@(posedge i_clk) !port_en |-> !o_m_axis_tvalid && (o_tx_valid == '0));
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) |-> !o_m_axis_tvalid && (o_tx_valid == '0));
   a_one_tx_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_tx_valid));
   for (genvar c = 0; c < CHANNELS; c++) begin : g_line_assert
     a_tx_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down || down_r)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down)
                      o_tx_valid[c] && !i_tx_ready[c] |=> o_tx_valid[c] && $stable(
         o_tx_line[c]
     ));

@@ -68,6 +68,7 @@ module tb_bridge_stream;
   int unsigned cycle = 0;
   int unsigned link_epoch = 0;
   int unsigned since_up = 0;
+  int unsigned up_edge_starts = 0;  // packets started in the first cycle of link-up
   bit rst_seen = 0;
   int unsigned reset_edges = 0;
 
@@ -202,7 +203,9 @@ module tb_bridge_stream;
           sent[c][p].first_epoch = link_epoch;
           sent[c][p].started = 1;
         end
-        if (i_link_down || since_up < 3) sent[c][p].down_touch = 1;
+        // beats taken from the first cycle of link-up on are carried
+        if (i_link_down) sent[c][p].down_touch = 1;
+        else if (since_up == 1 && next_byte[c] == 0) up_edge_starts++;
         next_byte[c] += BEAT_BYTES_TB;
         if (next_byte[c] >= sent[c][p].data.size()) begin
           next_pkt[c]++;
@@ -428,6 +431,8 @@ module tb_bridge_stream;
 
     $display("RESULT stream packets delivered %0d, cut %0d, beats in %0d out %0d, dropped %0d",
              delivered, cut_packets, in_beats, out_beats, drops);
+    $display("RESULT stream packets started in the first cycle of link-up %0d", up_edge_starts);
+    if (up_edge_starts == 0) fail("no packet started in the first cycle of link-up");
     if (cut_packets == 0) fail("no packet was cut by a link-down");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
