@@ -54,13 +54,16 @@ module kd_axi_mgr
   localparam int unsigned AX_W = $bits(kd_axi_ax_t);
   localparam int unsigned W_OUT_W = AXI_DATA_W + AXI_STRB_W + 1;
   localparam int unsigned BEATS_W = AXI_LEN_W + 1;
+  localparam int unsigned WREQ_WORDS = REC_ADDR_WORDS + REC_BEAT_WORDS;  // AW with its first W beat
 
   // RESET GUARD AND LINK STATE
+  // Responses of requests issued before a link-down are dropped until all of them have completed.
+  // The decision reads i_link_down in the same cycle as the link side handshakes.
   logic ready_en_r;
   logic port_en;
-  logic down_r;
-  logic drop_r;  // responses of requests issued before link-down are dropped
+  logic drop_r;  // the previous cycle dropped responses
   logic drop;
+  logic idle;
   logic [AXI_CNT_W-1:0] rd_count_r;
   logic [AXI_CNT_W-1:0] wr_count_r;
   logic [BEATS_W-1:0] w_left_r;  // W beats still owed for the last AW parsed
@@ -68,18 +71,16 @@ module kd_axi_mgr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_en_r <= 1'b0;
-      down_r     <= 1'b1;
       drop_r     <= 1'b1;
     end else begin
       ready_en_r <= 1'b1;
-      down_r <= i_link_down;
-      drop_r     <= down_r || (drop_r && !((rd_count_r == '0) && (wr_count_r == '0)
-                                         && (w_left_r == '0)));
+      drop_r     <= drop;
     end
   end
 
   assign port_en = ready_en_r && i_rst_n;
-  assign drop = down_r || drop_r;
+  assign idle = (rd_count_r == '0) && (wr_count_r == '0) && (w_left_r == '0);
+  assign drop = i_link_down || (drop_r && !idle);
   assign o_rd_count = rd_count_r;
   assign o_wr_count = wr_count_r;
 
@@ -94,10 +95,11 @@ module kd_axi_mgr
 
   // While down, request lines are read out and dropped; after link-up they wait
   // until every transaction issued before the link-down has completed.
-  assign o_rreq_ready = port_en && (down_r || (!drop_r && rreq_line_ready));
+  assign o_rreq_ready = port_en && (i_link_down || (!drop && rreq_line_ready));
 
   kd_axi_unpack #(
-      .REC_WORDS(REC_ADDR_WORDS)
+      .REC_WORDS(REC_ADDR_WORDS),
+      .SINGLE   (1'b1)
   ) u_rreq_unpack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -155,30 +157,34 @@ module kd_axi_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || down_r) begin
+    if (!i_rst_n || i_link_down) begin
       r_beats_r <= '0;
     end else if (r_hs && !drop) begin
       r_beats_r <= (i_rlast || r_msg_full) ? '0 : r_beats_r + 1'b1;
     end
   end
 
+  // verilator lint_off PINCONNECTEMPTY
+  // One of the two room outputs is used.
   kd_axi_pack #(
       .REC_WORDS(REC_BEAT_WORDS)
   ) u_rresp_pack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (down_r),
+      .i_flush     (i_link_down),
       .i_rec_valid (r_hs && !drop),
       .o_rec_ready (rresp_rec_ready),
+      .o_room      (),
       .i_rec_data  (r_rec),
       .i_rec_words (REC_WORDS_W'(REC_BEAT_WORDS)),
       .i_rec_eom   (i_rlast || r_msg_full),
       .o_line_valid(rresp_line_valid),
-      .i_line_ready(i_rresp_ready && !down_r),
+      .i_line_ready(i_rresp_ready && !i_link_down),
       .o_line      (o_rresp_line)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
-  assign o_rresp_valid = rresp_line_valid && !down_r && i_rst_n;
+  assign o_rresp_valid = rresp_line_valid && !i_link_down && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,11 +196,12 @@ module kd_axi_mgr
 
   // ===================== WRITES =====================
   logic wreq_line_ready;
-  logic [REC_BEAT_WORDS*32-1:0] wreq_window;
+  logic [WREQ_WORDS*32-1:0] wreq_window;
   logic [5:0] wreq_count;
   logic [3:0] wreq_take;
   kd_axi_addr_rec_t aw_rec;
   kd_axi_w_rec_t w_rec;
+  kd_axi_w_rec_t w_first_rec;
   logic aw_push;
   logic aw_full;
   logic aw_empty;
@@ -204,10 +211,10 @@ module kd_axi_mgr
   logic w_empty;
   logic [W_OUT_W-1:0] w_push_data;
 
-  assign o_wreq_ready = port_en && (down_r || (!drop_r && wreq_line_ready));
+  assign o_wreq_ready = port_en && (i_link_down || (!drop && wreq_line_ready));
 
   kd_axi_unpack #(
-      .REC_WORDS(REC_BEAT_WORDS)
+      .REC_WORDS(WREQ_WORDS)
   ) u_wreq_unpack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -221,9 +228,11 @@ module kd_axi_mgr
   );
 
   assign aw_rec = kd_axi_addr_rec_t'(wreq_window[REC_ADDR_WORDS*32-1:0]);
-  assign w_rec  = wreq_window;
+  assign w_rec = wreq_window[REC_BEAT_WORDS*32-1:0];
+  assign w_first_rec = wreq_window[WREQ_WORDS*32-1:REC_ADDR_WORDS*32];
 
-  // An AW record is parsed only once the previous burst has all its W beats.
+  // An AW record is parsed only once the previous burst has all its W beats, and always together
+  // with its first W beat, which follows it in the same message.
   // After link-down the W beats still owed are sent with no strobes.
   always_comb begin
     aw_push = 1'b0;
@@ -231,9 +240,11 @@ module kd_axi_mgr
     wreq_take = '0;
     w_push_data = {w_rec.data, w_rec.strb, (w_left_r == BEATS_W'(1))};
     if (w_left_r == '0) begin
-      if (!drop && (wreq_count >= 6'(REC_ADDR_WORDS)) && !aw_full) begin
-        aw_push   = 1'b1;
-        wreq_take = REC_WORDS_W'(REC_ADDR_WORDS);
+      if (!drop && (wreq_count >= 6'(WREQ_WORDS)) && !aw_full && !w_full) begin
+        aw_push     = 1'b1;
+        w_push      = 1'b1;
+        wreq_take   = REC_WORDS_W'(WREQ_WORDS);
+        w_push_data = {w_first_rec.data, w_first_rec.strb, (aw_rec.len == '0)};
       end
     end else if (!w_full) begin
       if (drop) begin
@@ -251,7 +262,7 @@ module kd_axi_mgr
       w_left_r   <= '0;
       wr_count_r <= '0;
     end else begin
-      if (aw_push) w_left_r <= BEATS_W'(aw_rec.len) + 1'b1;
+      if (aw_push) w_left_r <= BEATS_W'(aw_rec.len);
       else if (w_push) w_left_r <= w_left_r - 1'b1;
       wr_count_r <= wr_count_r + AXI_CNT_W'(aw_push) - AXI_CNT_W'(i_bvalid && o_bready);
     end
@@ -315,23 +326,28 @@ module kd_axi_mgr
     b_rec.resp = i_bresp;
   end
 
+  // verilator lint_off PINCONNECTEMPTY
+  // One of the two room outputs is used.
   kd_axi_pack #(
-      .REC_WORDS(REC_RESP_WORDS)
+      .REC_WORDS(REC_RESP_WORDS),
+      .SINGLE   (1'b1)
   ) u_wresp_pack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (down_r),
+      .i_flush     (i_link_down),
       .i_rec_valid (b_hs && !drop),
       .o_rec_ready (wresp_rec_ready),
+      .o_room      (),
       .i_rec_data  (b_rec),
       .i_rec_words (REC_WORDS_W'(REC_RESP_WORDS)),
       .i_rec_eom   (1'b1),
       .o_line_valid(wresp_line_valid),
-      .i_line_ready(i_wresp_ready && !down_r),
+      .i_line_ready(i_wresp_ready && !i_link_down),
       .o_line      (o_wresp_line)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
-  assign o_wresp_valid = wresp_line_valid && !down_r && i_rst_n;
+  assign o_wresp_valid = wresp_line_valid && !i_link_down && i_rst_n;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -343,9 +359,15 @@ module kd_axi_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_hs && i_rlast |-> rd_count_r != '0);
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_hs |-> wr_count_r != '0);
+  // No ready or valid in reset or in the first cycle after it
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !port_en |-> !o_rready && !o_bready
-                   && !o_wreq_ready && !o_rreq_ready);
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) |-> !o_rready && !o_bready && !o_wreq_ready && !o_rreq_ready);
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) |-> !o_awvalid && !o_wvalid && !o_arvalid && !o_rresp_valid && !o_wresp_valid);
 `endif
 
 endmodule

@@ -30,6 +30,10 @@ package kd_axi_pkg;
   // Beat records per message before the message is closed
   localparam int unsigned MSG_MAX_BEATS = 16;
 
+  // A message line as 32-bit words
+  localparam int unsigned LINE_WORDS = kd_pkg::LINE_W / 32;
+  typedef logic [LINE_WORDS-1:0][31:0] kd_line_words_t;
+
   typedef struct packed {
     logic [23:0]           rsvd_region;  // [127:104]
     logic [3:0]            region;       // [103:100]
@@ -101,6 +105,20 @@ package kd_axi_pkg;
   endfunction
 
   // verilator lint_on UNUSEDPARAM
+
+  // Word j of the result is word j - amount of the line, modulo the line
+  function automatic kd_line_words_t rotate_words(kd_line_words_t line, logic [3:0] amount);
+    kd_line_words_t rotated;
+    kd_line_words_t step;
+    rotated = line;
+    for (int s = 0; s < 4; s++) begin
+      for (int j = 0; j < LINE_WORDS; j++) begin
+        step[j] = rotated[(j+LINE_WORDS-(1<<s))%LINE_WORDS];
+      end
+      if (amount[s]) rotated = step;
+    end
+    return rotated;
+  endfunction
 
   // Reserved descriptor bits are ignored on receipt.
   // verilator lint_off UNUSEDSIGNAL

@@ -52,35 +52,37 @@ module kd_axi_sub
 );
 
   localparam int unsigned AW_Q_W = $bits(kd_axi_ax_t) + AXI_TAB_W;
+  localparam int unsigned WREQ_WORDS = REC_ADDR_WORDS + REC_BEAT_WORDS;  // AW with its first W beat
   localparam int unsigned R_OUT_W = AXI_ID_W + AXI_DATA_W + 2 + 1;
   localparam int unsigned B_OUT_W = AXI_ID_W + 2;
 
   // RESET GUARD AND LINK STATE
+  // A request is answered locally when the link is down in the cycle it is accepted, and after a
+  // link-down until the table has drained. Acceptance and that decision read i_link_down in the
+  // same cycle, so a request accepted in the first cycle of link-up goes to the peer.
   logic ready_en_r;  // no ready in the first cycle after reset
   logic port_en;
-  logic down_r;
-  logic rd_err_r;  // reads answered locally until the table has drained
+  logic rd_err_r;  // the previous cycle answered reads locally
   logic wr_err_r;
   logic rd_err;
   logic wr_err;
+  logic rtab_empty;
+  logic wtab_empty;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_en_r <= 1'b0;
-      down_r     <= 1'b1;
     end else begin
       ready_en_r <= 1'b1;
-      down_r     <= i_link_down;
     end
   end
 
   assign port_en = ready_en_r && i_rst_n;
-  assign rd_err  = down_r || rd_err_r;
-  assign wr_err  = down_r || wr_err_r;
+  assign rd_err  = i_link_down || (rd_err_r && !rtab_empty);
+  assign wr_err  = i_link_down || (wr_err_r && !wtab_empty);
 
   // ===================== READS =====================
   logic rtab_full;
-  logic rtab_empty;
   // Read beats find their entry through the ID list, so the allocated index is unused.
   // verilator lint_off UNUSEDSIGNAL
   logic [AXI_TAB_W-1:0] rtab_alloc_entry;
@@ -99,31 +101,36 @@ module kd_axi_sub
 
   assign o_rd_count = rtab_count + AXI_CNT_W'(r_lasts_r);
   assign rd_limit = (o_rd_count == AXI_CNT_W'(AXI_MAX_OUTSTANDING));
-  assign o_arready = port_en && !rtab_full && !rd_limit && !(rd_err_r && !down_r)
-                     && (down_r || rreq_rec_ready);
+  assign o_arready = port_en && !rtab_full && !rd_limit && !(rd_err && !i_link_down)
+                     && (rd_err || rreq_rec_ready);
   assign ar_hs = i_arvalid && o_arready;
   assign rreq_rec_valid = ar_hs && !rd_err;
   assign ar_rec = ax_to_rec(i_ar);
 
   // A line not yet taken at link-down is withdrawn; the transmit queue drops it.
   logic rreq_line_valid;
-  assign o_rreq_valid = rreq_line_valid && !down_r && i_rst_n;
+  assign o_rreq_valid = rreq_line_valid && !i_link_down && i_rst_n;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // One of the two room outputs is used.
   kd_axi_pack #(
-      .REC_WORDS(REC_ADDR_WORDS)
+      .REC_WORDS(REC_ADDR_WORDS),
+      .SINGLE   (1'b1)
   ) u_rreq_pack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (down_r),
+      .i_flush     (i_link_down),
       .i_rec_valid (rreq_rec_valid),
       .o_rec_ready (rreq_rec_ready),
+      .o_room      (),
       .i_rec_data  (ar_rec),
       .i_rec_words (REC_WORDS_W'(REC_ADDR_WORDS)),
       .i_rec_eom   (1'b1),
       .o_line_valid(rreq_line_valid),
-      .i_line_ready(i_rreq_ready && !down_r),
+      .i_line_ready(i_rreq_ready && !i_link_down),
       .o_line      (o_rreq_line)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // R records from the link
   logic [REC_BEAT_WORDS*32-1:0] rresp_window;
@@ -178,7 +185,7 @@ module kd_axi_sub
       rd_gen_entry_r  <= '0;
       rd_err_r        <= 1'b1;
     end else begin
-      rd_err_r <= down_r || (rd_err_r && !rtab_empty);
+      rd_err_r <= rd_err;
       if (!rd_gen_active_r) begin
         if (rd_err && rd_pick_valid) begin
           rd_gen_active_r <= 1'b1;
@@ -260,7 +267,6 @@ module kd_axi_sub
 
   // ===================== WRITES =====================
   logic wtab_full;
-  logic wtab_empty;
   logic [AXI_TAB_W-1:0] wtab_alloc_entry;
   logic aw_hs;
   logic awq_full;
@@ -276,7 +282,7 @@ module kd_axi_sub
 
   assign o_wr_count = wtab_count + AXI_CNT_W'(b_waiting);
   assign wr_limit = (o_wr_count == AXI_CNT_W'(AXI_MAX_OUTSTANDING));
-  assign o_awready = port_en && !wtab_full && !wr_limit && !awq_full && !(wr_err_r && !down_r);
+  assign o_awready = port_en && !wtab_full && !wr_limit && !awq_full && !(wr_err && !i_link_down);
   assign aw_hs = i_awvalid && o_awready;
 
   // verilator lint_off PINCONNECTEMPTY
@@ -298,23 +304,32 @@ module kd_axi_sub
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // W phase: the AW record opens the message, the beats follow
+  // W phase: the AW record opens the message, the beats follow. The first W beat may go with
+  // its AW record in one cycle, so single-beat writes are taken at one per cycle.
   logic wph_active_r;
   logic [AXI_TAB_W-1:0] wph_entry_r;
   logic [3:0] wph_beats_r;  // beat records in the current message
   logic wreq_rec_valid;
-  logic wreq_rec_ready;
-  logic [REC_BEAT_WORDS*32-1:0] wreq_rec_data;
+  logic [5:0] wreq_room;
+  logic aw_room;  // room for an AW record alone
+  logic w_room;  // room for the W record in hand, with its AW record when the phase starts
+  logic [WREQ_WORDS*32-1:0] wreq_rec_data;
   logic [3:0] wreq_rec_words;
   logic wreq_rec_eom;
   logic w_hs;
+  logic w_with_aw;
   logic w_msg_full;
+  logic [AXI_TAB_W-1:0] w_entry;
   kd_axi_w_rec_t w_rec;
 
-  assign awq_pop = !wph_active_r && !awq_empty && (wr_err || wreq_rec_ready);
-  assign o_wready = port_en && wph_active_r && (wr_err || wreq_rec_ready);
+  assign aw_room = (wreq_room >= 6'(REC_ADDR_WORDS));
+  assign w_room = wph_active_r ? (wreq_room >= 6'(REC_BEAT_WORDS)) : (wreq_room >= 6'(WREQ_WORDS));
+  assign awq_pop = !wph_active_r && !awq_empty && (wr_err || aw_room);
+  assign o_wready = port_en && (wph_active_r || !awq_empty) && (wr_err || w_room);
   assign w_hs = i_wvalid && o_wready;
+  assign w_with_aw = w_hs && !wph_active_r;
   assign w_msg_full = (wph_beats_r == 4'(MSG_MAX_BEATS - 1));
+  assign w_entry = wph_active_r ? wph_entry_r : awq_entry;
 
   assign w_rec.data = i_wdata;
   assign w_rec.strb = i_wstrb;
@@ -325,13 +340,18 @@ module kd_axi_sub
     wreq_rec_words = REC_WORDS_W'(REC_BEAT_WORDS);
     wreq_rec_eom   = 1'b0;
     if (!wr_err) begin
-      if (awq_pop) begin
+      if (w_with_aw) begin
         wreq_rec_valid = 1'b1;
-        wreq_rec_data  = (REC_BEAT_WORDS * 32)'(ax_to_rec(awq_ax));
+        wreq_rec_data  = {w_rec, ax_to_rec(awq_ax)};
+        wreq_rec_words = REC_WORDS_W'(WREQ_WORDS);
+        wreq_rec_eom   = i_wlast;
+      end else if (awq_pop) begin
+        wreq_rec_valid = 1'b1;
+        wreq_rec_data  = (WREQ_WORDS * 32)'(ax_to_rec(awq_ax));
         wreq_rec_words = REC_WORDS_W'(REC_ADDR_WORDS);
       end else if (w_hs) begin
         wreq_rec_valid = 1'b1;
-        wreq_rec_data  = w_rec;
+        wreq_rec_data  = (WREQ_WORDS * 32)'(w_rec);
         wreq_rec_eom   = i_wlast || w_msg_full;
       end
     end
@@ -344,9 +364,9 @@ module kd_axi_sub
       wph_beats_r  <= '0;
     end else begin
       if (awq_pop) begin
-        wph_active_r <= 1'b1;
+        wph_active_r <= !(w_hs && i_wlast);
         wph_entry_r  <= awq_entry;
-        wph_beats_r  <= '0;
+        wph_beats_r  <= w_hs ? 4'd1 : 4'd0;
       end else if (w_hs) begin
         wph_beats_r <= (i_wlast || w_msg_full) ? '0 : wph_beats_r + 1'b1;
         if (i_wlast) wph_active_r <= 1'b0;
@@ -355,23 +375,27 @@ module kd_axi_sub
   end
 
   logic wreq_line_valid;
-  assign o_wreq_valid = wreq_line_valid && !down_r && i_rst_n;
+  assign o_wreq_valid = wreq_line_valid && !i_link_down && i_rst_n;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // One of the two room outputs is used.
   kd_axi_pack #(
-      .REC_WORDS(REC_BEAT_WORDS)
+      .REC_WORDS(WREQ_WORDS)
   ) u_wreq_pack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (down_r),
+      .i_flush     (i_link_down),
       .i_rec_valid (wreq_rec_valid),
-      .o_rec_ready (wreq_rec_ready),
+      .o_rec_ready (),
+      .o_room      (wreq_room),
       .i_rec_data  (wreq_rec_data),
       .i_rec_words (wreq_rec_words),
       .i_rec_eom   (wreq_rec_eom),
       .o_line_valid(wreq_line_valid),
-      .i_line_ready(i_wreq_ready && !down_r),
+      .i_line_ready(i_wreq_ready && !i_link_down),
       .o_line      (o_wreq_line)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // B records from the link
   logic [31:0] wresp_window;
@@ -394,7 +418,8 @@ module kd_axi_sub
   assign o_wresp_ready = port_en && (wr_err || wresp_line_ready);
 
   kd_axi_unpack #(
-      .REC_WORDS(REC_RESP_WORDS)
+      .REC_WORDS(REC_RESP_WORDS),
+      .SINGLE   (1'b1)
   ) u_wresp_unpack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -419,7 +444,7 @@ module kd_axi_sub
       wr_gen_entry_r <= '0;
       wr_err_r       <= 1'b1;
     end else begin
-      wr_err_r <= down_r || (wr_err_r && !wtab_empty);
+      wr_err_r <= wr_err;
       if (!wr_gen_valid_r) begin
         wr_gen_valid_r <= wr_err && wr_pick_valid;
         wr_gen_entry_r <= wr_pick_entry;
@@ -442,7 +467,7 @@ module kd_axi_sub
       .o_empty        (wtab_empty),
       .o_count        (wtab_count),
       .i_wdone        (w_hs && i_wlast),
-      .i_wdone_entry  (wph_entry_r),
+      .i_wdone_entry  (w_entry),
       .i_beat         (link_b || gen_b),
       .i_beat_by_entry(gen_b),
       .i_beat_id      (b_rec.id),
@@ -484,16 +509,26 @@ module kd_axi_sub
   a_b_from_link_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_b |-> wr_check_busy);
   a_w_only_in_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> wph_active_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> wph_active_r || awq_pop);
   a_gen_only_in_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_r_beat && link_r_beat));
   a_b_reserved_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_b |-> (b_rec.rsvd == '0));
   a_wr_last_is_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_b |-> wr_gen_last);
+  // No ready or valid in reset or in the first cycle after it
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !port_en |-> !o_awready && !o_wready && !o_arready
-                   && !o_rresp_ready && !o_wresp_ready);
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) |-> !o_awready && !o_wready && !o_arready && !o_rresp_ready && !o_wresp_ready);
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) |-> !o_rvalid && !o_bvalid && !o_wreq_valid && !o_rreq_valid);
+  a_up_read_carried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_link_down && o_arready |-> !rd_err);
+  a_up_write_carried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_link_down && o_awready |-> !wr_err);
 `endif
 
 endmodule

@@ -155,6 +155,7 @@ module tb_bridge_axi;
     int unsigned beats;   // beats seen so far
     bit          w_done;
     int unsigned epoch;   // link-downs before the subordinate took it
+    bit          down;    // the link was down in the cycle the subordinate took it
   } txn_t;
 
   int unsigned errors = 0;
@@ -188,6 +189,12 @@ module tb_bridge_axi;
   logic [AXI_ID_W-1:0] m_r_cur;
   int unsigned m_zero_beats = 0;
   bit hold_responses = 0;
+  bit hold_requests = 0;  // the local manager offers nothing
+  bit req_up = 0;  // bring the link up at the next drive edge and offer requests in that cycle
+  bit force_show = 0;
+  int unsigned edge_reads = 0, edge_writes = 0;  // requests taken in the first cycle of link-up
+  int unsigned aw_count = 0, ar_count = 0;
+  int unsigned aw0_mark = 0, ar0_mark = 0;
 
   // link model, one queue per class
   kd_line_t link_q[CLASSES][$];
@@ -351,6 +358,7 @@ module tb_bridge_axi;
   bit aw_shown = 0, ar_shown = 0, w_shown = 0, r_shown = 0, b_shown = 0;
   bit rst_seen = 1'b0;  // reset value at the previous edge
   bit link_was_down = 1'b1;
+  bit down_seen = 1'b1;  // link-down level at the previous edge
   int unsigned reset_edges = 0;
 
   always @(posedge i_clk) begin
@@ -373,6 +381,9 @@ module tb_bridge_axi;
         t.beats = 0;
         t.w_done = 0;
         t.epoch = link_epoch;
+        t.down = i_link_down;
+        if (down_seen && !i_link_down) edge_writes++;
+        aw_count++;
         wr_out[s_aw.id].push_back(t);
         wr_by_serial[t.serial] = t;
         w_plan.push_back(t);
@@ -406,6 +417,10 @@ module tb_bridge_axi;
         t.ax = s_ar;
         t.beats = 0;
         t.w_done = 0;
+        t.epoch = link_epoch;
+        t.down = i_link_down;
+        if (down_seen && !i_link_down) edge_reads++;
+        ar_count++;
         rd_out[s_ar.id].push_back(t);
         rd_by_serial[t.serial] = t;
         void'(ar_plan.pop_front());
@@ -423,10 +438,14 @@ module tb_bridge_axi;
           automatic txn_t t = rd_out[s_rid][0];
           if (s_rlast != (t.beats == 32'(t.ax.len)))
             fail($sformatf("RLAST %0d at beat %0d of len %0d", s_rlast, t.beats, t.ax.len));
+          // the link state in the cycle of acceptance decides, unless a link-down follows
           if (s_rresp == AXI_RESP_SLVERR) begin
             rd_slverr++;
+            if (!t.down && t.epoch == link_epoch)
+              fail($sformatf("SLVERR for read serial %0d taken while the link was up", t.serial));
           end else begin
             rd_ok++;
+            if (t.down) fail($sformatf("read serial %0d taken while down was carried", t.serial));
             if (s_rresp != good_resp(t.ax)) fail("R response");
             if (s_rdata != read_data(beat_addr(t.ax, t.beats), t.ax.id))
               fail($sformatf("R data, serial %0d beat %0d", t.serial, t.beats));
@@ -445,9 +464,13 @@ module tb_bridge_axi;
         end else begin
           automatic txn_t t = wr_out[s_bid][0];
           if (!t.w_done) fail("B before the last W beat");
-          if (s_bresp == AXI_RESP_SLVERR) wr_slverr++;
-          else begin
+          if (s_bresp == AXI_RESP_SLVERR) begin
+            wr_slverr++;
+            if (!t.down && t.epoch == link_epoch)
+              fail($sformatf("SLVERR for write serial %0d taken while the link was up", t.serial));
+          end else begin
             wr_ok++;
+            if (t.down) fail($sformatf("write serial %0d taken while down was carried", t.serial));
             if (s_bresp != good_resp(t.ax)) fail("B response");
           end
           void'(wr_out[s_bid].pop_front());
@@ -534,6 +557,7 @@ module tb_bridge_axi;
         end
       end
     end
+    down_seen = i_link_down;
   end
 
   // ===================== DRIVE BETWEEN EDGES =====================
@@ -559,6 +583,15 @@ module tb_bridge_axi;
       b_shown = 0;
       link_was_down = 1'b1;
     end else begin
+      // requests offered in the cycle the link comes up
+      force_show = 0;
+      if (req_up) begin
+        req_up = 0;
+        hold_requests = 0;
+        force_show = 1;
+        i_link_down <= 0;
+      end
+
       // fresh link queues at link-up, as after init
       if (link_was_down && !i_link_down) begin
         clear_link();
@@ -567,12 +600,16 @@ module tb_bridge_axi;
       link_was_down = i_link_down;
 
       // local manager: requests held until taken
-      if (!aw_shown && aw_plan.size() != 0 && chance(100 - bp_pct)) begin
+      if (!aw_shown && !hold_requests && aw_plan.size() != 0 && (force_show || chance(
+              100 - bp_pct
+          ))) begin
         aw_shown = 1;
         s_aw <= aw_plan[0];
       end
       s_awvalid <= aw_shown;
-      if (!ar_shown && ar_plan.size() != 0 && chance(100 - bp_pct)) begin
+      if (!ar_shown && !hold_requests && ar_plan.size() != 0 && (force_show || chance(
+              100 - bp_pct
+          ))) begin
         ar_shown = 1;
         s_ar <= ar_plan[0];
       end
@@ -583,14 +620,17 @@ module tb_bridge_axi;
         s_wstrb <= write_strb(w_plan[0].serial, w_beat);
         s_wlast <= (w_beat == 32'(w_plan[0].ax.len));
       end
-      s_wvalid  <= w_shown;
-      s_bready  <= chance(100 - bp_pct);
-      s_rready  <= chance(100 - bp_pct);
+      s_wvalid <= w_shown;
+      s_bready <= chance(100 - bp_pct);
+      s_rready <= chance(100 - bp_pct);
 
-      // responder: address and data acceptance
-      m_awready <= chance(100 - bp_pct);
-      m_arready <= chance(100 - bp_pct);
-      m_wready  <= (m_aw_q.size() != 0) && chance(100 - bp_pct);
+      // responder: address and data acceptance; a W beat may be taken with its AW
+      begin
+        automatic bit aw_take = chance(100 - bp_pct);
+        m_awready <= aw_take;
+        m_arready <= chance(100 - bp_pct);
+        m_wready  <= ((m_aw_q.size() != 0) || (m_awvalid && aw_take)) && chance(100 - bp_pct);
+      end
 
       // responder: R beats interleaved across IDs, in order within an ID
       if (!r_shown) begin
@@ -677,12 +717,48 @@ module tb_bridge_axi;
     i_link_down <= 1'b0;
   endtask
 
+  // Bring the link up with requests offered in its first cycle, once the tables have drained
+  task automatic link_up_with_requests();
+    int unsigned waited = 0;
+    hold_requests = 1;
+    plan(2, 2);
+    while ((outstanding_reads() != 0 || outstanding_writes() != 0) && waited < 20000) begin
+      @(posedge i_clk);
+      waited++;
+    end
+    repeat (2) @(posedge i_clk);
+    req_up = 1;
+    while (req_up) @(posedge i_clk);
+  endtask
+
   task automatic link_down_for(int unsigned cycles);
     i_link_down <= 1'b1;
     link_epoch++;
     repeat (cycles) @(posedge i_clk);
-    @(negedge i_clk);
-    link_up();
+    if (cycles % 2 == 0) begin
+      link_up_with_requests();
+    end else begin
+      @(negedge i_clk);
+      link_up();
+    end
+  endtask
+
+  // Accepted requests per cycle over a window, single beats and no backpressure
+  task automatic single_beat_rate(bit is_read);
+    int unsigned n0, t0, w0;
+    plan(is_read ? 400 : 0, is_read ? 0 : 400);
+    while ((is_read ? ar_count : aw_count) < (is_read ? ar0_mark : aw0_mark) + 60) @(posedge i_clk);
+    n0 = is_read ? ar_count : aw_count;
+    w0 = w_beats;
+    t0 = cycle;
+    repeat (200) @(posedge i_clk);
+    $display("RESULT axi single-beat %s: %0d accepted in %0d cycles%s",
+             is_read ? "reads" : "writes", (is_read ? ar_count : aw_count) - n0, cycle - t0,
+             is_read ? "" : $sformatf(", %0d W beats", w_beats - w0));
+    if ((is_read ? ar_count : aw_count) - n0 < cycle - t0)
+      fail($sformatf("single-beat %s below one per cycle", is_read ? "reads" : "writes"));
+    if (!is_read && (w_beats - w0 < cycle - t0)) fail("single-beat W beats below one per cycle");
+    wait_quiet(100000);
   endtask
 
   initial begin
@@ -736,6 +812,13 @@ module tb_bridge_axi;
     $display(
         "RESULT axi 16-beat bursts, no backpressure: %0d R beats and %0d W beats in %0d cycles",
         rd_ok - r0, w_beats - w0, cycle - t0);
+
+    // Single-beat writes, then single-beat reads, at one per cycle
+    fixed_len = 0;
+    aw0_mark  = aw_count;
+    single_beat_rate(1'b0);
+    ar0_mark = ar_count;
+    single_beat_rate(1'b1);
     fixed_len = -1;
     bp_pct = 30;
 
@@ -758,10 +841,9 @@ module tb_bridge_axi;
     do_reset(3);
     plan(2, 2);
     wait_quiet(20000);
-    @(negedge i_clk);
-    link_up();
-    // requests taken in the cycle of link-up still see the link down
-    repeat (4) @(posedge i_clk);
+    // requests taken in the first cycle of link-up are carried
+    plan(2, 2);
+    link_up_with_requests();
     slverr_before = rd_slverr + wr_slverr;
     plan(TXNS / 10, TXNS / 10);
     wait_quiet(200000);
@@ -773,6 +855,9 @@ module tb_bridge_axi;
     $display(
         "RESULT axi peak outstanding reads %0d writes %0d, zero-strobe beats %0d, link lines %0d",
         rd_peak, wr_peak, m_zero_beats, lines_moved);
+    $display("RESULT axi requests taken in the first cycle of link-up: %0d reads, %0d writes",
+             edge_reads, edge_writes);
+    if (edge_reads == 0 || edge_writes == 0) fail("no request taken in the first cycle of link-up");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
