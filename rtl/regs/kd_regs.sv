@@ -373,6 +373,8 @@ module kd_regs
   ));
   a_ready_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_pready);
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_pready);
 `endif
 
 endmodule
