@@ -214,7 +214,8 @@ module kd_axi_mgr
   assign o_wreq_ready = port_en && (i_link_down || (!drop && wreq_line_ready));
 
   kd_axi_unpack #(
-      .REC_WORDS(WREQ_WORDS)
+      .REC_WORDS  (WREQ_WORDS),
+      .SHORT_WORDS(REC_BEAT_WORDS)
   ) u_wreq_unpack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -4,6 +4,7 @@ module kd_axi_unpack
   import kd_axi_pkg::*;
 #(
     parameter int unsigned REC_WORDS = 9,
+    parameter int unsigned SHORT_WORDS = REC_WORDS,  // the other record size the parser takes
     parameter bit SINGLE = 1'b0,  // every message is one record
     localparam int unsigned CNT_W = 6
 ) (
@@ -82,11 +83,11 @@ module kd_axi_unpack
     assign o_count = count_r;
 
     // SHIFT OUT THE TAKEN RECORD
+    // A take is 0 or one of the two record sizes, so each word chooses among three.
     always_comb begin
-      shifted = words_r;
-      for (int s = 0; s < 4; s++) begin
-        if (i_take[s]) shifted = shifted >> (32 * (1 << s));
-      end
+      if (32'(i_take) == REC_WORDS) shifted = words_r >> (32 * REC_WORDS);
+      else if (32'(i_take) == SHORT_WORDS) shifted = words_r >> (32 * SHORT_WORDS);
+      else shifted = words_r;
     end
 
     // APPEND THE LINE
@@ -123,7 +124,8 @@ module kd_axi_unpack
 `ifndef SYNTHESIS
     a_take_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (32'(i_take) <= REC_WORDS) && (CNT_W'(i_take) <= count_r));
+                     ((i_take == '0) || (32'(i_take) == REC_WORDS) || (32'(i_take) == SHORT_WORDS))
+                     && (CNT_W'(i_take) <= count_r));
 `endif
 
   end
