@@ -2,61 +2,66 @@
 module kd_axi_otab
   import kd_axi_pkg::*;
 #(
-    parameter bit NEED_WDONE = 1'b0  // write table: answer only after the last W beat
+    parameter bit NEED_WDONE = 1'b0,  // write table: answer only after the last W beat
+    parameter int unsigned ENTRIES = AXI_MAX_OUTSTANDING,
+    parameter int unsigned ID_W = AXI_ID_W,
+    parameter int unsigned LEN_W = AXI_LEN_W,
+    localparam int unsigned TAB_W = $clog2(ENTRIES),
+    localparam int unsigned CNT_W = $clog2(ENTRIES + 1)
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic             i_clk,
+    input  logic             i_rst_n,
     // allocate at the address handshake
-    input  logic                 i_alloc,
-    input  logic [ AXI_ID_W-1:0] i_alloc_id,
-    input  logic [AXI_LEN_W-1:0] i_alloc_len,
-    output logic [AXI_TAB_W-1:0] o_alloc_entry,
-    output logic                 o_full,
-    output logic                 o_empty,
-    output logic [AXI_CNT_W-1:0] o_count,
+    input  logic             i_alloc,
+    input  logic [ ID_W-1:0] i_alloc_id,
+    input  logic [LEN_W-1:0] i_alloc_len,
+    output logic [TAB_W-1:0] o_alloc_entry,
+    output logic             o_full,
+    output logic             o_empty,
+    output logic [CNT_W-1:0] o_count,
     // last W beat of an entry accepted
-    input  logic                 i_wdone,
-    input  logic [AXI_TAB_W-1:0] i_wdone_entry,
+    input  logic             i_wdone,
+    input  logic [TAB_W-1:0] i_wdone_entry,
     // one response beat, by ID from the link or by entry from the error generator
-    input  logic                 i_beat,
-    input  logic                 i_beat_by_entry,
-    input  logic [ AXI_ID_W-1:0] i_beat_id,
-    input  logic [AXI_TAB_W-1:0] i_beat_entry,
-    input  logic                 i_beat_last,
+    input  logic             i_beat,
+    input  logic             i_beat_by_entry,
+    input  logic [ ID_W-1:0] i_beat_id,
+    input  logic [TAB_W-1:0] i_beat_entry,
+    input  logic             i_beat_last,
     // oldest entry of some ID that may be answered now
-    output logic                 o_pick_valid,
-    output logic [AXI_TAB_W-1:0] o_pick_entry,
+    output logic             o_pick_valid,
+    output logic [TAB_W-1:0] o_pick_entry,
     // state of one entry for the error generator
-    input  logic [AXI_TAB_W-1:0] i_query_entry,
-    output logic [ AXI_ID_W-1:0] o_query_id,
-    output logic                 o_query_last,
+    input  logic [TAB_W-1:0] i_query_entry,
+    output logic [ ID_W-1:0] o_query_id,
+    output logic             o_query_last,
     // ID of the next response has an outstanding entry
-    input  logic [ AXI_ID_W-1:0] i_check_id,
-    output logic                 o_check_busy
+    input  logic [ ID_W-1:0] i_check_id,
+    output logic             o_check_busy
 );
 
-  localparam int unsigned ENTRIES = AXI_MAX_OUTSTANDING;
+  localparam int unsigned IDS = 1 << ID_W;
 
   // PER ENTRY
   logic [ENTRIES-1:0] valid_r;
   logic [ENTRIES-1:0] is_head_r;
   logic [ENTRIES-1:0] wdone_r;
-  logic [ENTRIES-1:0][AXI_TAB_W-1:0] next_r;
-  logic [ENTRIES-1:0][AXI_ID_W-1:0] id_r;
-  logic [ENTRIES-1:0][AXI_LEN_W-1:0] len_r;
-  logic [ENTRIES-1:0][AXI_LEN_W-1:0] beats_r;
+  logic [ENTRIES-1:0][TAB_W-1:0] next_r;
+  logic [ENTRIES-1:0][ID_W-1:0] id_r;
+  logic [ENTRIES-1:0][LEN_W-1:0] len_r;
+  logic [ENTRIES-1:0][LEN_W-1:0] beats_r;
 
   // PER ID
-  logic [AXI_IDS-1:0] busy_r;
-  logic [AXI_IDS-1:0][AXI_TAB_W-1:0] head_r;
-  logic [AXI_IDS-1:0][AXI_TAB_W-1:0] tail_r;
+  logic [IDS-1:0] busy_r;
+  logic [IDS-1:0][TAB_W-1:0] head_r;
+  logic [IDS-1:0][TAB_W-1:0] tail_r;
 
-  logic [AXI_CNT_W-1:0] count_r;
+  logic [CNT_W-1:0] count_r;
 
-  logic [AXI_TAB_W-1:0] free_entry;
+  logic [TAB_W-1:0] free_entry;
   logic free_found;
-  logic [AXI_TAB_W-1:0] beat_entry;
-  logic [AXI_ID_W-1:0] pop_id;
+  logic [TAB_W-1:0] beat_entry;
+  logic [ID_W-1:0] pop_id;
   logic pop;
   logic pop_only_entry;
   logic alloc_empty_list;
@@ -68,7 +73,7 @@ module kd_axi_otab
     free_found = 1'b0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (!valid_r[e]) begin
-        free_entry = AXI_TAB_W'(e);
+        free_entry = TAB_W'(e);
         free_found = 1'b1;
       end
     end
@@ -85,7 +90,7 @@ module kd_axi_otab
     o_pick_entry = '0;
     o_pick_valid = |pick_mask;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (pick_mask[e]) o_pick_entry = AXI_TAB_W'(e);
+      if (pick_mask[e]) o_pick_entry = TAB_W'(e);
     end
   end
 
@@ -109,7 +114,7 @@ module kd_axi_otab
       busy_r    <= '0;
       count_r   <= '0;
     end else begin
-      count_r <= count_r + AXI_CNT_W'(i_alloc) - AXI_CNT_W'(pop);
+      count_r <= count_r + CNT_W'(i_alloc) - CNT_W'(pop);
 
       if (i_wdone) wdone_r[i_wdone_entry] <= 1'b1;
 
