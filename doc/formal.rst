@@ -73,6 +73,11 @@ Proofs
      - ``control``, ``order``, ``cover``
      - smtbmc bitwuzla, k-induction depth 2
      - full proof at this size
+   * - ``axi_otab``
+     - ``kd_axi_otab``, 4 entries, 2 IDs, read table (2-bit length) and write table (1-bit length)
+     - ``prove_rd``, ``prove_wr``, ``cover_wr``
+     - abc pdr; cover smtbmc yices
+     - full proof at this size
 
 Cover tasks reach each listed cover point (depth 2 to 16), so that no proof holds only because its
 assumptions exclude every run.
@@ -223,6 +228,43 @@ and a line started only against credit for the buffer's 4 lines. Fragments of ot
 Left out: the write-queue bound. With credit for 4 lines the write queue never holds more than 4, so the
 four-lines-per-flit rule that keeps its backlog at five for 128 lines is not exercised here.
 
+AXI outstanding table
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness shadows every entry the table hands out with its ID, length, beat count and W state, and keeps
+an age matrix of the live entries, so the oldest live entry of each ID is known. The environment follows
+the subordinate port: an allocation only while ``o_full`` is low, last W beats in allocation order and
+only for allocated entries, and a response beat only for an answerable entry (the oldest of its ID, and
+for the write table one whose last W beat has passed), named by its ID as from the link or by its entry
+as from the SLVERR generator, with ``i_beat_last`` set exactly on the entry's last beat. Write entries
+have length 0, as the subordinate allocates them. The properties read the table's entry state and the
+entry a beat is charged to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``a_alloc_free``
+     - an allocation never hands out a live entry, so nothing is duplicated
+   * - ``a_order``
+     - a response named by its ID goes to the oldest live entry of that ID, so responses follow issue
+       order per ID
+   * - ``a_state``
+     - the live entries, their IDs and their W state match the model, so nothing is lost or altered
+   * - ``a_count``, ``a_busy``
+     - ``o_count``, ``o_empty``, ``o_full`` and ``o_check_busy`` follow the model
+   * - ``a_pick``, ``a_pick_progress``
+     - the generator is offered only answerable entries, and one whenever any exists, so every entry
+       left at a link-down is answered
+   * - ``a_query``
+     - the ID and last-beat flag of a live entry match the model
+
+Cover points reach a full table with both IDs and an entry waiting behind another of its ID, a by-ID pop
+while full, and an allocation of an ID in the cycle its only entry leaves. Left out: sizes above 4 entries
+and 2 IDs (the design uses 32 and 64), and lengths above 3 beats. The full-size table runs in
+``bridge_axi``.
+
 Run times
 ---------
 
@@ -244,9 +286,12 @@ one proof running side by side.
      - 62, 72, 76, 13
    * - rx_msgbuf ``control``, ``order``, ``cover``
      - 7, 180, 10
+   * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
+     - 53, 371, 1
 
-The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof. A whole
-``make formal`` took 5 minutes 42 seconds while the load average of the machine fell from 17 to 3, and
+The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof, and so
+does the write-table task of ``axi_otab`` (371 seconds at a load average of about 35). A whole
+``make formal`` without ``axi_otab`` took 5 minutes 42 seconds while the load average of the machine fell from 17 to 3, and
 18 minutes at a load average of 20 to 35, so the times grow with load. Every task has a time limit of 30
 minutes (``timeout`` in its ``.sby`` file), and a task that reaches it fails.
 
@@ -262,7 +307,9 @@ run.
 We applied one-line faults to copies of the units and saw each proof fail: the FIFO count that never
 decrements, a 6-bit ack expansion, a NAK replay from its own ack, ``<`` in place of ``<=`` in the ack check,
 a window word taken one position off and a lost message end in ``kd_tx_msgq``, and a write queue that waits
-for a second line and a wrong byte count in a wrapped line in ``kd_rx_msgbuf``.
+for a second line and a wrong byte count in a wrapped line in ``kd_rx_msgbuf``, and in ``kd_axi_otab`` an
+allocation that ignores the same-cycle pop of its ID's only entry and a response by ID charged to the
+newest entry of its ID (``prove_rd``; a bounded run of the second names ``a_order`` first).
 
 Simulation
 ----------
@@ -289,3 +336,6 @@ was never reached.
    * - ``formal_rx_msgbuf``
      - 40 runs of packer-like fragments under credit, with link-ups; every word and message bound of every
        line is checked
+   * - ``formal_axi_otab``
+     - 300 runs of a read and a write table at the proof size with random allocations, last W beats and
+       responses by ID and by entry; the corners of the cover points must occur

@@ -493,9 +493,14 @@ outstanding on each port; the subordinate holds ``awready`` or ``arready`` low a
   write to the same address travel in different classes, so their order is free, exactly as between AXI
   read and write channels.
 - Responses and requests use separate classes and credits, so responses always drain.
+- Throughput: the subordinate takes one single-beat read per cycle, and one single-beat write per cycle
+  with its AW and W beat in the same cycle or the W beat one cycle later, as long as the link takes the
+  request lines and the responses come back within the outstanding limit.
 - Link-down: the subordinate answers every outstanding and every new request with SLVERR (a read gets
-  ``len+1`` R beats with RLAST on the last, a write one B after its last W beat) until link-up. The manager
-  port completes bursts already issued, sending missing W beats with WSTRB zero, and drops their responses.
+  ``len+1`` R beats with RLAST on the last, a write one B after its last W beat) until link-up. After
+  link-up it holds ``awready`` low until every write answered that way has completed, and ``arready``
+  likewise for reads. The manager port completes bursts already issued, sending missing W beats with WSTRB
+  zero, and drops their responses.
 
 AXI4-Stream
 -----------
@@ -539,9 +544,14 @@ the ports is as follows.
   to that transmitter's last old-mode slot) it comes up in whichever of the old and new modes has the larger
   slot space and runs the switch again.
 - Link-down (``CTRL.LINK_EN`` cleared, a peer restart, a failed retrain, or a sideband time-out): the adapter
-  completes everything it accepted as described for each port, flushes the LL holding register (counted in
-  ``CNT_LL_FLUSH``) and gives pending LL copies an aborted verdict. The next link-up starts from fresh
-  sequence numbers and credits once all queues are empty.
+  completes everything it accepted as described for each port and flushes the LL holding register (counted
+  in ``CNT_LL_FLUSH``). The next link-up starts from fresh sequence numbers and credits once all queues are
+  empty.
+- LL copies at link-down: a copy whose flit was cut gets an aborted verdict at once. Copies of flits that
+  arrived whole get their verdicts from the receiver as the decoder drains, during the link-down or after a
+  later link-up, and none of them is dropped. Once the decoder and the receive link layer hold no flit and
+  have no verdict or final copy left to issue, every copy still pending from before the link-down gets an
+  aborted verdict. Every copy therefore gets exactly one verdict.
 
 Where requests meet
 -------------------
@@ -570,6 +580,17 @@ Where requests meet
      - the replay restarts from the flit after the NAK's ack
    * - APB write to a counter while it counts
      - the write clears the counter; the event of that cycle is lost
+   * - AXI request, stream beat or LL message accepted in the first cycle of link-up
+     - carried to the peer. The ports see the link as up from the cycle in which the transmitter starts
+       sending flits (the align state of ``link.rst``, before ``o_link_up`` rises), and the same link
+       state decides acceptance and outcome. An AXI request is accepted in that cycle only when no
+       request answered with SLVERR is still outstanding in its direction
+   * - AXI request or stream beat accepted in the cycle of a link-down
+     - AXI: answered with SLVERR; stream: discarded. LL input is not accepted while the link is down
+   * - stream beat accepted while the link is up, still in the input stage at a link-down
+     - discarded, with the rest of its packet
+   * - receiver verdict for an LL copy during or after a link-down
+     - passed on; only copies still pending once the receive path has drained get an aborted verdict
 
 Registers
 ---------

@@ -149,6 +149,11 @@ Closing a message at 16 beats bounds the time a partly filled line waits in the 
 buffer space one message holds. A read response message is also closed at ``rlast`` so that a burst's
 last beat never waits for the next burst.
 
+A descriptor always starts a write request message and its first W beat always follows it in the same
+message. The subordinate therefore packs the two as one 13-word record group in one cycle, and the manager
+parses them together, so a single-beat write passes each end in one cycle. Read requests and write
+responses hold one record per message, so those two classes need no record packing across lines.
+
 Link cost
 ---------
 
@@ -169,8 +174,11 @@ the link went down is withdrawn; the transmit queues drop what they hold.
 - The subordinate port answers every read and write outstanding at link-down, and every request it
   accepts while the link is down, with SLVERR: ``len+1`` R beats with ``rlast`` on the last, or one B
   after the last W beat. Responses already delivered for part of a burst count, and only the remaining
-  beats are generated. After link-up it accepts no new request until every transaction answered that way
-  has left, so a late response of the old link never meets a new request.
+  beats are generated. The link-down level of the accepting cycle decides, so a request accepted in the
+  cycle of the link-down gets SLVERR and one accepted in the first cycle of link-up is sent.
+- After link-up the subordinate accepts no new read until every read answered with SLVERR has been
+  answered in full, and the same holds for writes, so a late response of the old link never meets a new
+  request. When none is left, requests are accepted from the first cycle of link-up.
 - The manager port completes every burst it has issued, where a write request descriptor counts as
   issued once the bridge has parsed it. The W beats it has not received are sent with ``wstrb`` zero and
   zero data. Responses of transactions issued before the link-down are read and dropped. After link-up it
