@@ -289,9 +289,9 @@ one proof running side by side.
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
      - 53, 371, 1
 
-The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof, and so
-does the write-table task of ``axi_otab`` (371 seconds at a load average of about 35). A whole
-``make formal`` without ``axi_otab`` took 5 minutes 42 seconds while the load average of the machine fell from 17 to 3, and
+The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof, and so does
+the write-table task of ``axi_otab`` (371 seconds at a load average of about 35). A whole ``make formal``
+without ``axi_otab`` took 5 minutes 42 seconds while the load average of the machine fell from 17 to 3, and
 18 minutes at a load average of 20 to 35, so the times grow with load. Every task has a time limit of 30
 minutes (``timeout`` in its ``.sby`` file), and a task that reaches it fails.
 
