@@ -287,13 +287,14 @@ one proof running side by side.
    * - rx_msgbuf ``control``, ``order``, ``cover``
      - 7, 180, 10
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
-     - 53, 371, 1
+     - 311, 561, 9
 
-The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof, and so does
-the write-table task of ``axi_otab`` (371 seconds at a load average of about 35). A whole ``make formal``
-without ``axi_otab`` took 5 minutes 42 seconds while the load average of the machine fell from 17 to 3, and
-18 minutes at a load average of 20 to 35, so the times grow with load. Every task has a time limit of 30
-minutes (``timeout`` in its ``.sby`` file), and a task that reaches it fails.
+The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof. The two
+``axi_otab`` prove tasks took 311 and 561 seconds side by side at a load average of 25 to 35, and the read
+task alone 53 seconds. A whole ``make formal`` without ``axi_otab`` took 5 minutes 42 seconds while the
+load average of the machine fell from 17 to 3, and 18 minutes at a load average of 20 to 35, so the times
+grow with load. Every task has a time limit of 30 minutes (``timeout`` in its ``.sby`` file), and a task
+that reaches it fails.
 
 Failures
 --------
