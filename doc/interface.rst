@@ -493,9 +493,10 @@ outstanding on each port; the subordinate holds ``awready`` or ``arready`` low a
   write to the same address travel in different classes, so their order is free, exactly as between AXI
   read and write channels.
 - Responses and requests use separate classes and credits, so responses always drain.
-- Throughput: the subordinate takes one single-beat read per cycle, and one single-beat write per cycle
-  with its AW and W beat in the same cycle or the W beat one cycle later, as long as the link takes the
-  request lines and the responses come back within the outstanding limit.
+- Throughput: the subordinate takes one single-beat read per cycle, and one single-beat write per cycle.
+  A W beat is taken one cycle after its AW at the earliest, so the W beat of one write goes with the AW of
+  the next. Both rates hold as long as the link takes the request lines and the responses come back within
+  the outstanding limit.
 - Link-down: the subordinate answers every outstanding and every new request with SLVERR (a read gets
   ``len+1`` R beats with RLAST on the last, a write one B after its last W beat) until link-up. After
   link-up it holds ``awready`` low until every write answered that way has completed, and ``arready``
