@@ -13,6 +13,8 @@ package kd_lane_pkg;
   localparam int unsigned SKEW_W = 3;
   localparam int unsigned SYM_CNT_W = 5;  // corrected symbols per lane and flit, 0 to 16
   localparam int unsigned FLIT_HIST_W = 4;  // flits a decoder status may lag its flit, log2
+  localparam int unsigned LOSS_FLITS = 8;  // failed flits in a row that end the alignment
+  localparam int unsigned CRC_DELAY = 3;  // decoder status to the link layer's CRC failure
 
   typedef logic [PHY_LANES-1:0] kd_lane_mask_t;
   typedef logic [DATA_LANES-1:0][PHY_LANE_W-1:0] kd_rx_sel_t;
@@ -117,7 +119,8 @@ package kd_lane_pkg;
     SB_SWITCH  = 8'h44,  // mode switch request
     SB_REPAIR  = 8'h55,  // move a logical lane to a spare
     SB_DOWN    = 8'h66,  // link-down
-    SB_READY   = 8'h77   // receiver configured and looking for the first flit
+    SB_READY   = 8'h77,  // receiver configured and looking for the first flit
+    SB_ALIVE   = 8'h08   // sent on an idle sideband, never acknowledged
   } kd_sb_type_e;
 
   typedef struct packed {
