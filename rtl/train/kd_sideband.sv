@@ -4,7 +4,9 @@ module kd_sideband
   import kd_lane_pkg::*;
 #(
     parameter int unsigned RETRY_CYCLES = 512,  // wait for an ack before resending
-    parameter int unsigned MAX_TRIES    = 8     // sends of one request before it fails
+    parameter int unsigned MAX_TRIES    = 8,    // sends of one request before it fails
+    parameter int unsigned ALIVE_CYCLES = 256,  // idle transmitter to an ALIVE message
+    parameter int unsigned QUIET_CYCLES = 2048  // no message from the peer to a quiet peer
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -29,13 +31,18 @@ module kd_sideband
     output kd_sb_type_e                    o_ind_type,
     output logic        [SB_PAYLOAD_W-1:0] o_ind_payload,
     input  logic                           i_rsp_valid,    // ack the last indication
-    input  logic        [SB_PAYLOAD_W-1:0] i_rsp_payload
+    input  logic        [SB_PAYLOAD_W-1:0] i_rsp_payload,
+    // peer watch
+    input  logic                           i_alive_en,
+    output logic                           o_peer_quiet
 );
 
   localparam int unsigned BYTE_W = $clog2(SB_BYTES);
   localparam int unsigned TIMER_W = $clog2(RETRY_CYCLES + 1);
   localparam int unsigned TRY_W = $clog2(MAX_TRIES + 1);
   localparam int unsigned MSG_W = $bits(kd_sb_msg_t);
+  localparam int unsigned ALIVE_W = $clog2(ALIVE_CYCLES + 1);
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   function automatic kd_sb_msg_t seal(logic [7:0] mtype, logic [7:0] seq,
                                       logic [SB_PAYLOAD_W-1:0] payload);
@@ -173,7 +180,7 @@ module kd_sideband
   logic resend_ack;
   logic ind_pending_r;
 
-  assign rx_is_req = rx_msg_valid_r && !rx_type[7];
+  assign rx_is_req = rx_msg_valid_r && !rx_type[7] && (rx_type != SB_ALIVE);
   assign rx_dup = rx_is_req && (rx_type != SB_PARAM) && peer_seq_valid_r && (rx_seq == peer_seq_r);
   assign resend_ack = rx_dup && ack_stored_r;
 
@@ -215,6 +222,8 @@ module kd_sideband
   logic [MSG_W-1:0] tx_shift_r;
   logic tx_valid_r;
   logic tx_idle;
+  logic alive_sent;
+  logic [ALIVE_W-1:0] alive_timer_r;
 
   assign ack_push = (i_rsp_valid && ind_pending_r) || resend_ack;
   assign ack_new  = seal(o_ind_type | SB_ACK_BIT, peer_seq_r, i_rsp_payload);
@@ -240,13 +249,24 @@ module kd_sideband
   assign ack_pop = tx_idle && !ack_empty;
   assign req_sent = tx_idle && ack_empty && req_send_r && req_busy_r && !i_req_cancel
       && !i_req_start;
+  assign alive_sent = tx_idle && ack_empty && !(req_send_r && req_busy_r) && !i_req_start
+      && i_alive_en && (alive_timer_r == ALIVE_W'(ALIVE_CYCLES));
+
+  // ALIVE TIMER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_alive_en || ack_pop || req_sent || alive_sent) begin
+      alive_timer_r <= '0;
+    end else if (alive_timer_r != ALIVE_W'(ALIVE_CYCLES)) begin
+      alive_timer_r <= alive_timer_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tx_count_r <= '0;
       tx_valid_r <= 1'b0;
     end else begin
-      if (ack_pop || req_sent) begin
+      if (ack_pop || req_sent || alive_sent) begin
         tx_count_r <= (BYTE_W + 1)'(SB_BYTES);
         tx_valid_r <= 1'b1;
       end else if (tx_count_r != '0) begin
@@ -261,11 +281,27 @@ module kd_sideband
   always_ff @(posedge i_clk) begin
     if (ack_pop) tx_shift_r <= ack_head;
     else if (req_sent) tx_shift_r <= seal(req_type_r, req_seq_r, req_payload_r);
+    else if (alive_sent) tx_shift_r <= seal(SB_ALIVE, 8'd0, '0);
     else if (tx_valid_r) tx_shift_r <= {8'h00, tx_shift_r[MSG_W-1:8]};
   end
 
   assign o_sb_tx_valid = tx_valid_r;
   assign o_sb_tx_data  = tx_valid_r ? tx_shift_r[7:0] : 8'h00;
+
+  // PEER WATCH
+  // Every good message restarts the watch, so a live peer is never quiet for
+  // longer than its ALIVE interval and one message.
+  logic [QUIET_W-1:0] quiet_timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_alive_en || rx_msg_valid_r) begin
+      quiet_timer_r <= '0;
+    end else if (quiet_timer_r != QUIET_W'(QUIET_CYCLES)) begin
+      quiet_timer_r <= quiet_timer_r + 1'b1;
+    end
+  end
+
+  assign o_peer_quiet = (quiet_timer_r == QUIET_W'(QUIET_CYCLES));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -277,6 +313,10 @@ module kd_sideband
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_start |-> !req_busy_r
       || i_req_cancel);
+  a_one_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {ack_pop, req_sent, alive_sent}
+  ));
   a_tx_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       tx_valid_r

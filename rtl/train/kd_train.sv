@@ -9,7 +9,9 @@ module kd_train
     parameter int unsigned DRAIN_CYCLES = 64,
     parameter int unsigned DOWN_HOLD    = 256,    // pause before a new bring-up
     parameter int unsigned SB_RETRY     = 512,
-    parameter int unsigned SB_TRIES     = 8
+    parameter int unsigned SB_TRIES     = 8,
+    parameter int unsigned SB_ALIVE     = 256,    // idle sideband to an ALIVE message
+    parameter int unsigned SB_QUIET     = 2048    // silent peer to link-down
 ) (
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
@@ -132,10 +134,14 @@ module kd_train
   logic [SB_PAYLOAD_W-1:0] rsp_payload_r;
   kd_owner_e owner_r;
   kd_sb_type_e main_type_r;
+  logic watch_en;
+  logic peer_quiet;
 
   kd_sideband #(
       .RETRY_CYCLES(SB_RETRY),
-      .MAX_TRIES   (SB_TRIES)
+      .MAX_TRIES   (SB_TRIES),
+      .ALIVE_CYCLES(SB_ALIVE),
+      .QUIET_CYCLES(SB_QUIET)
   ) u_sideband (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -157,7 +163,9 @@ module kd_train
       .o_ind_type   (sb_ind_type),
       .o_ind_payload(sb_ind_payload),
       .i_rsp_valid  (rsp_valid_r),
-      .i_rsp_payload(rsp_payload_r)
+      .i_rsp_payload(rsp_payload_r),
+      .i_alive_en   (watch_en),
+      .o_peer_quiet (peer_quiet)
   );
 
   logic main_done;
@@ -262,6 +270,10 @@ module kd_train
   assign ind_ready = sb_ind_valid && sb_ind_type == SB_READY;
   assign retrain_local = up && (i_retrain_req || i_align_lost || i_retrain_cmd || rp_retrain_x8);
 
+  // Both ends send ALIVE on an idle sideband from the lock step on, so a peer
+  // that is reset or stops falls quiet in every state from training to up.
+  assign watch_en = training || up;
+
   // MAIN STATE MACHINE
   kd_tr_state_e state_nxt;
   logic go_retrain;
@@ -280,6 +292,7 @@ module kd_train
     if (up && (retrain_local || ind_retrain)) go_retrain = 1'b1;
     // any request that runs out of retries means the peer is gone
     if ((up || retrain_r) && (!i_link_en || ind_down || ind_param || sb_req_fail)) go_down = 1'b1;
+    if (watch_en && peer_quiet) go_down = 1'b1;
     if (training && !retrain_r && (!i_link_en || ind_down || main_fail || timer_done))
       go_down = 1'b1;
     if (training && retrain_r && timer_done) go_down = 1'b1;
