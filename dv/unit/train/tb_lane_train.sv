@@ -6,9 +6,13 @@ module tb_lane_train;
 
   localparam int unsigned MAX_DLY = 40;  // lane delay, set by +PHY_DLY (default 8)
   localparam int unsigned SB_DLY = 12;
-  localparam int unsigned PIPE = MAX_DLY + MAX_SKEW + 1;
+  localparam int unsigned MAX_SLIP = 3;  // cycles added to every lane of a direction
+  localparam int unsigned PIPE = MAX_DLY + MAX_SKEW + MAX_SLIP + 1;
   localparam int unsigned WATCHDOG = 400_000;
   localparam logic [7:0] CTRL_MARK = 8'hC7;
+  localparam int unsigned SB_QUIET = 2048;  // kd_train default
+  // peer reset to link-down: the silence limit after the last message has crossed
+  localparam int unsigned PEER_LIMIT = SB_QUIET + SB_DLY + 8;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -27,6 +31,9 @@ module tb_lane_train;
   logic [1:0] reverse;  // direction d arrives reversed
   logic [1:0][PHY_LANES-1:0] stuck;
   logic [1:0][PHY_LANES-1:0][2:0] skew;
+  int slip[2];  // extra delay of all lanes of direction d, which moves the flit boundary
+  logic [1:0] status_model;  // statuses and CRC results of every received flit
+  logic ignore_data;  // received flits are not compared while set
 
   // SIDE SIGNALS
   logic [1:0][PHY_LANES-1:0][LANE_W-1:0] phy_tx;
@@ -54,6 +61,7 @@ module tb_lane_train;
   int sb_flips = 0;
   kd_err_t [1:0][MAX_ERRS-1:0] dec_errs;
   logic [1:0][7:0] dec_flit_num;
+  kd_fec_e [1:0] rx_fec;
   logic [1:0][1:0] spare_valid;
   logic [1:0] evt_sw_done, evt_repair, evt_link_up, evt_link_down, evt_retrain;
   int flits_checked[2];
@@ -83,7 +91,7 @@ module tb_lane_train;
     for (int d = 0; d < 2; d++) begin
       for (int p = 0; p < PHY_LANES; p++) begin
         automatic int q = reverse[d] ? PHY_LANES - 1 - p : p;
-        phy_rx[1-d][q] = stuck[d][p] ? 32'hDEAD_BEEF : pipe[d][p][phy_dly-1+skew[d][p]];
+        phy_rx[1-d][q] = stuck[d][p] ? 32'hDEAD_BEEF : pipe[d][p][phy_dly-1+skew[d][p]+slip[d]];
       end
     end
   end
@@ -274,14 +282,16 @@ module tb_lane_train;
         automatic int num;
         if (rx_idx[s] == 0) begin
           num = int'(rx_beat[s][31:0]);
-          if (synced && num != exp_num) begin
+          if (synced && num != exp_num && !ignore_data) begin
             $display("%0t side %0d: flit %0d received, %0d expected", $time, s, num, exp_num);
             errors++;
           end
           exp_num <= num;
           synced  <= 1'b1;
           if (pin_time[1-s].exists(num)) begin
-            automatic int latency = int'(cycle - (pin_time[1-s][num] + phy_dly + max_skew[1-s]));
+            automatic
+            int
+            latency = int'(cycle - (pin_time[1-s][num] + phy_dly + max_skew[1-s] + slip[1-s]));
             if (rx_mode[s].width == WIDTH_X16 && latency > worst_latency) worst_latency = latency;
             if (rx_mode[s].width == WIDTH_X8 && latency > worst_latency_x8)
               worst_latency_x8 = latency;
@@ -296,7 +306,7 @@ module tb_lane_train;
           num = exp_num;
         end
         for (int w = 0; w < BEAT_WORDS; w++) begin
-          if (!(rx_idx[s] == 0 && w < 2) && rx_beat[s][32*w+:32] != flit_word(
+          if (!(rx_idx[s] == 0 && w < 2) && !ignore_data && rx_beat[s][32*w+:32] != flit_word(
                   1 - s, num, int'(rx_idx[s]), w
               )) begin
             if (errors < 20) begin
@@ -313,6 +323,55 @@ module tb_lane_train;
       end
     end
 
+    // DECODER AND CRC STAND-IN
+    // One status per received flit after its last beat. A flit that differs from
+    // what the peer sent is uncorrectable with FEC on, and with FEC off its CRC
+    // fails CRC_DELAY cycles after the status.
+    logic model_valid;
+    logic model_uncorr;
+    logic model_crc_bad;
+    logic [7:0] model_num;
+    logic flit_bad;
+    int model_flit;
+    logic [CRC_DELAY-1:0] crc_pipe;
+    logic st_valid;
+    logic st_uncorr;
+    kd_err_t [MAX_ERRS-1:0] st_errs;
+    logic [7:0] st_num;
+
+    always @(posedge clk) begin
+      automatic logic bad;
+      model_valid <= 1'b0;
+      crc_pipe    <= {crc_pipe[CRC_DELAY-2:0], model_valid && model_crc_bad && !dec_valid[s]};
+      if (!rst_n[s] || !aligned) begin
+        flit_bad <= 1'b0;
+        crc_pipe <= '0;
+      end else if (rx_valid[s]) begin
+        bad = (rx_idx[s] == 0) ? 1'b0 : flit_bad;
+        if (rx_idx[s] == 0) model_flit = int'(rx_beat[s][31:0]);
+        for (int w = 0; w < BEAT_WORDS; w++) begin
+          if (!(rx_idx[s] == 0 && w < 2) && rx_beat[s][32*w+:32] != flit_word(
+                  1 - s, model_flit, int'(rx_idx[s]), w
+              )) begin
+            bad = 1'b1;
+          end
+        end
+        flit_bad <= bad;
+        if (rx_idx[s] == 2'd3 && status_model[s]) begin
+          model_valid   <= 1'b1;
+          model_uncorr  <= bad && rx_fec[s] != FEC_OFF;
+          model_crc_bad <= bad && rx_fec[s] == FEC_OFF;
+          model_num     <= rx_flit_num[s];
+        end
+      end
+    end
+
+    // an injected status takes the place of the stand-in
+    assign st_valid  = dec_valid[s] || model_valid;
+    assign st_uncorr = dec_valid[s] ? dec_uncorr[s] : model_uncorr;
+    assign st_errs   = dec_valid[s] ? dec_errs[s] : '0;
+    assign st_num    = dec_valid[s] ? dec_flit_num[s] : model_num;
+
     kd_lane u_lane (
         .i_clk              (clk),
         .i_rst_n            (rst_n[s]),
@@ -326,16 +385,17 @@ module tb_lane_train;
         .o_rx_valid         (rx_valid[s]),
         .o_rx_beat          (rx_beat[s]),
         .o_rx_idx           (rx_idx[s]),
-        .o_rx_fec           (),
+        .o_rx_fec           (rx_fec[s]),
         .o_rx_width         (),
         .o_rx_flit_num      (rx_flit_num[s]),
         .i_rx_sw_valid      (rx_sw_valid[s]),
         .i_rx_sw_mode       (rx_sw_mode[s]),
         .i_rx_sw_flit_num   (rx_sw_flit_num[s]),
-        .i_dec_valid        (dec_valid[s]),
-        .i_dec_uncorrectable(dec_uncorr[s]),
-        .i_dec_errs         (dec_errs[s]),
-        .i_dec_flit_num     (dec_flit_num[s][FLIT_HIST_W-1:0]),
+        .i_dec_valid        (st_valid),
+        .i_dec_uncorrectable(st_uncorr),
+        .i_dec_errs         (st_errs),
+        .i_dec_flit_num     (st_num[FLIT_HIST_W-1:0]),
+        .i_crc_fail         (crc_pipe[CRC_DELAY-1]),
         .o_lane_syms        (lane_syms),
         .i_txc              (txc),
         .i_tx_map           (tx_map),
@@ -509,6 +569,64 @@ module tb_lane_train;
     end
   endtask
 
+  // Move the flit boundary of direction d by one cycle and time the retrain of the receiver
+  task automatic slip_and_retrain(int d);
+    longint start;
+    int limit;
+    limit = LOSS_FLITS * ((rx_mode[1-d].width == WIDTH_X8) ? 8 : 4) + 16;
+    ignore_data = 1'b1;
+    @(posedge clk);
+    slip[d] = 1;
+    start   = cycle;
+    while (!evt_retrain[1-d] && cycle - start < 2000) @(posedge clk);
+    if (!evt_retrain[1-d]) begin
+      $display("side %0d: no retrain after the flit boundary moved", 1 - d);
+      errors++;
+    end else begin
+      $display("RESULT align_lost_retrain=%0d cycles (boundary moved to retrain, limit %0d)",
+               cycle - start, limit);
+      if (cycle - start > limit) errors++;
+    end
+    wait_up(20000);
+    repeat (20) @(posedge clk);
+    ignore_data = 1'b0;
+    run_flits(100);
+  endtask
+
+  // Hold side 1 in reset until well past the silence limit and time side 0's link-down
+  task automatic reset_peer(string what);
+    longint start;
+    rst_n[1] <= 1'b0;
+    @(posedge clk);
+    start = cycle;
+    while (link_state[0] != LS_DRAIN && cycle - start < 20000) @(posedge clk);
+    if (link_state[0] != LS_DRAIN) begin
+      $display("side 0 still in state %0d after its peer was reset in %s", link_state[0], what);
+      errors++;
+    end else begin
+      $display("RESULT peer_reset_%s=%0d cycles (peer reset to link-down, limit %0d)", what,
+               cycle - start, PEER_LIMIT);
+      if (cycle - start > PEER_LIMIT) errors++;
+    end
+    while (cycle - start < 3 * SB_QUIET) @(posedge clk);
+    rst_n[1] <= 1'b1;
+    wait_up(40000);
+    run_flits(100);
+  endtask
+
+  task automatic wait_state(int side, kd_link_state_e state, int limit);
+    int n;
+    n = 0;
+    while (link_state[side] != state && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (link_state[side] != state) begin
+      $display("TEST FAILED: side %0d not in state %0d after %0d cycles", side, state, limit);
+      $fatal(1);
+    end
+  endtask
+
   task automatic wait_cycles_until_busy(int side, int limit);
     int n;
     n = 0;
@@ -545,6 +663,9 @@ module tb_lane_train;
     sb_rand       = {32'h1234_5678 ^ 32'(seed * 7919), 32'h8765_4321 ^ 32'(seed * 104729)};
     dec_errs      = '0;
     dec_flit_num  = '0;
+    slip          = '{0, 0};
+    status_model  = 2'b11;
+    ignore_data   = 1'b0;
     for (int d = 0; d < 2; d++)
     for (int p = 0; p < PHY_LANES; p++) skew[d][p] = 3'($urandom_range(0, MAX_SKEW));
 
@@ -553,6 +674,8 @@ module tb_lane_train;
         reverse[1]  = 1'b1;
         stuck[0][5] = 1'b1;
       end
+      // the injected statuses below would be cut short by clean ones
+      "lane_train_align_lost": status_model = 2'b00;
       "lane_train_x8": begin
         stuck[1][2]  = 1'b1;
         stuck[1][9]  = 1'b1;
@@ -785,6 +908,41 @@ module tb_lane_train;
         wait_up(20000);
         run_flits(100);
       end
+      "lane_train_align_lost_off": begin
+        wait_up(20000);
+        run_flits(50);
+        slip_and_retrain(0);
+        check_mode('{width: WIDTH_X16, fec: FEC_OFF});
+      end
+      "lane_train_align_lost_p16": begin
+        mode_req[0] <= '{width: WIDTH_X16, fec: FEC_P16};
+        wait_up(20000);
+        run_flits(50);
+        slip_and_retrain(1);
+        check_mode('{width: WIDTH_X16, fec: FEC_P16});
+      end
+      "lane_train_peer_reset": begin
+        repair_thresh[0] <= 16'd8;
+        wait_up(20000);
+        run_flits(50);
+        reset_peer("up");
+        write_mode(0, '{width: WIDTH_X16, fec: FEC_P8});
+        wait_state(0, LS_SWITCH, 2000);
+        reset_peer("switch");
+        fork
+          inject_errors(0, 3, 6);
+        join_none
+        wait_state(0, LS_REPAIR, 2000);
+        reset_peer("repair");
+        wait fork;
+        retrain_cmd[0] <= 1'b1;
+        @(posedge clk);
+        retrain_cmd[0] <= 1'b0;
+        wait_state(0, LS_RETRAIN, 100);
+        // past the RETRAIN exchange, so only the silence can end the retrain
+        while (g_side[0].u_train.sb_req_busy) @(posedge clk);
+        reset_peer("retrain");
+      end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1);
@@ -795,6 +953,7 @@ module tb_lane_train;
     expect_drains = '{0, 0};
     if (test_name == "lane_train_bringup") expect_drains = '{2, 1};
     if (test_name == "lane_train_sb_timeout") expect_drains = '{1, 1};
+    if (test_name == "lane_train_peer_reset") expect_drains = '{4, 0};
     if (drain_count[0] != expect_drains[0] || drain_count[1] != expect_drains[1]) begin
       $display("drains %0d %0d, %0d %0d expected", drain_count[0], drain_count[1],
                expect_drains[0], expect_drains[1]);
