@@ -163,6 +163,64 @@ module tb_regs;
     end
   endtask
 
+  task automatic reset_pulse();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Release reset at a falling edge with a transfer under way. With in_reset set
+  // the setup phase is the last cycle of reset and the access phase the first
+  // cycle after it; otherwise the setup phase is the first cycle after reset.
+  task automatic first_cycle_xfer(input logic in_reset, input logic write, input logic [11:0] addr,
+                                  input logic [31:0] data, input logic [31:0] rdata_exp,
+                                  input logic err_exp);
+    int wait_cycles;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? 4'hF : 4'h0;
+    if (in_reset) begin
+      #1;
+      if (pready !== 1'b0) begin
+        $display("PREADY high in reset");
+        errors++;
+      end
+      @(negedge clk);
+      penable = 1'b1;
+    end
+    rst_n = 1'b1;
+    #1;
+    if (pready !== 1'b0) begin
+      $display("PREADY high in the first cycle after reset (%03h)", addr);
+      errors++;
+    end
+    if (!in_reset) begin
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+    end
+    wait_cycles = 0;
+    while (!pready && wait_cycles < 4) begin
+      @(negedge clk);
+      #1;
+      wait_cycles++;
+    end
+    // completion in the second cycle after reset
+    if (pready !== 1'b1 || wait_cycles != (in_reset ? 1 : 0) || pslverr !== err_exp
+        || (!write && prdata !== rdata_exp)) begin
+      $display("%03h in the first cycle: ready %b after %0d waits, data %h err %b", addr, pready,
+               wait_cycles, prdata, pslverr);
+      errors++;
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
   // REGISTER MODEL
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
     logic [31:0] value;
@@ -435,6 +493,41 @@ module tb_regs;
     rst_n = 1'b1;
     expect_read(12'h010, 32'h1111_1111);
     expect_read(12'h004, 32'h0);
+
+    // WRITE WITH ITS SETUP PHASE IN THE FIRST CYCLE AFTER RESET
+    // It completes in the second cycle like any other transfer, and takes effect once.
+    reset_pulse();
+    first_cycle_xfer(1'b0, 1'b1, 12'h004, 32'h0000_0003, 32'h0, 1'b0);
+    expect_read(12'h004, 32'h1);
+    if (retrain_pulses != 2 || link_en !== 1'b1) begin
+      $display("CTRL written in the first cycle: RETRAIN pulses %0d, LINK_EN %b", retrain_pulses,
+               link_en);
+      errors++;
+    end
+    reset_pulse();
+    first_cycle_xfer(1'b0, 1'b1, 12'h010, 32'hA5C3_0F96, 32'h0, 1'b0);
+    expect_read(12'h010, 32'hA5C3_0F96);
+    if (wrr !== 32'hA5C3_0F96) errors++;
+
+    // ACCESS PHASE IN THE FIRST CYCLE AFTER RESET
+    // The setup phase lies in reset; PREADY is low in the first cycle, so the
+    // transfer completes in the second.
+    reset_pulse();
+    first_cycle_xfer(1'b1, 1'b1, 12'h014, 32'h0000_0321, 32'h0, 1'b0);
+    expect_read(12'h014, 32'h0000_0321);
+    reset_pulse();
+    first_cycle_xfer(1'b1, 1'b0, 12'h000, 32'h0, 32'h4B44_0100, 1'b0);
+    reset_pulse();
+    first_cycle_xfer(1'b1, 1'b0, 12'h024, 32'h0, 32'h0, 1'b1);
+    reset_pulse();
+    first_cycle_xfer(1'b0, 1'b0, 12'h0FC, 32'h0, 32'h0, 1'b1);
+    reset_pulse();
+    first_cycle_xfer(1'b1, 1'b1, 12'h008, 32'h0000_0005, 32'h0, 1'b0);
+    expect_read(12'h008, 32'h5);
+    if (mode_pulses != 3 || mode_req !== 3'h5) begin
+      $display("MODE_REQ written in the first cycle: pulses %0d value %0h", mode_pulses, mode_req);
+      errors++;
+    end
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
