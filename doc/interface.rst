@@ -577,6 +577,12 @@ Registers
 Registers are 32 bits at 12-bit byte addresses. Unlisted addresses read 0 and answer PSLVERR. Counters are
 32-bit, saturate, and clear on any write. ``sw/kd_regs.h`` has the same map for software.
 
+``o_apb_pready`` is low while ``i_rst_n`` is low and in the first cycle after it rises, and high from then
+on, so an access never waits except at reset. A transfer whose setup phase falls in that first cycle
+completes in the second cycle like any other. A transfer whose access phase falls in the first cycle (its
+setup phase was in reset) is held for one cycle and completes in the second. Either way a write takes effect
+exactly once, and a transfer while ``i_rst_n`` is low has no effect.
+
 .. list-table::
    :header-rows: 1
 

@@ -49,9 +49,27 @@ cycle of flit 0. From then on a flit takes 4 cycles at x16 and 8 at x8, and ``o_
 slots from 0. Because flits follow each other without a gap while the link is up, the boundary never needs
 to be found again.
 
-The lane layer declares the alignment lost after 8 decoder statuses in a row that are uncorrectable, and
-the controller then retrains. With FEC off every status is clean, so a lost alignment shows up instead as
-replays without progress, which end in a retrain requested by the link layer.
+A receiver that has lost the boundary (a slipped lane word, a missed mode switch, or a peer that stopped
+sending flits) sees only failing flits, whatever the FEC mode. With FEC on nearly every such flit is
+uncorrectable. With FEC off, and for the all-zero flits of a peer in reset (a valid codeword), the CRC fails.
+So the lane layer judges every flit:
+
+- a flit fails when the decoder finds it uncorrectable, or when its CRC fails after correction;
+- the CRC result comes from the link receiver exactly 3 cycles after the flit's decoder status, and the lane
+  layer delays the status to meet it;
+- after 8 failed flits in a row the alignment counts as lost, and a flit that passes ends the run.
+
+While the link is up a lost alignment starts a retrain in the cycle it is reported. The retrain starts at most
+8 flit slots plus 44 cycles after the first failing flit has arrived, that is 76 cycles at x16 and 108 at x8.
+The 44 cycles are the verdict limit of 40 cycles after a flit's last beat, the 3-cycle CRC delay and one
+register. A random flit is taken for a good one with a probability near 2^-32, so a misaligned receiver
+cannot stay up. Random errors cannot end the alignment in practice, because 8 failures in a row at an
+uncorrectable rate of one flit in 1,000 have a probability near 10^-24.
+
+The lane and training testbench moves the flit boundary of one direction by one cycle and times the retrain
+(``lane_train_align_lost_off`` with FEC off, ``lane_train_align_lost_p16`` with 16 parity). Its stand-in
+decoder gives each status one cycle after the flit's last beat, and both tests measure 40 cycles from the
+slip to the retrain at x16.
 
 Training words
 --------------
@@ -133,6 +151,15 @@ sequence 0 and is never treated as a duplicate, because it starts a new exchange
    * - ``0x77`` READY
      - none (the receiver is configured and looks for the first flit)
      - none
+   * - ``0x08`` ALIVE
+     - none (sent on an idle sideband, never acknowledged)
+     -
+
+ALIVE is not a request. It has sequence 0, gets no acknowledge and does not count as the last request
+accepted, so it never makes a later request look like a duplicate. From the lock step of a bring-up until
+the link goes down, in every state from train to up, switch, repair and retrain, an adapter sends ALIVE when
+its sideband transmitter has sent nothing for 256 cycles. A live peer is therefore never silent for more
+than 265 cycles.
 
 Leadership is the ``i_leader`` strap. Exactly one adapter should have it set. If both straps are equal,
 the adapter whose tie-break value is larger acts as the leader. Both values come from free-running
@@ -223,10 +250,31 @@ Link-down
 ---------
 
 The link goes down when ``CTRL.LINK_EN`` is cleared (the adapter also sends DOWN), when DOWN arrives, when
-the peer sends PARAM while the link is up or retraining (the peer has restarted), when a retrain fails, or
-when a sideband request runs out of retries. The controller pulses ``abort``, raises ``link_down`` and
+the peer sends PARAM while the link is up or retraining (the peer has restarted), when the peer's sideband
+is quiet, when a retrain fails, or when a sideband request runs out of retries. The controller pulses ``abort``, raises ``link_down`` and
 holds it for a 64-cycle drain. It then waits 256 cycles and, if ``CTRL.LINK_EN`` is still set, starts a new
 bring-up.
+
+Peer restart
+~~~~~~~~~~~~
+
+When adapter B is reset alone, its sideband goes quiet and its lanes send zeros. Adapter A sees it in
+three ways:
+
+- In every state from the lock step to up, switch, repair and retrain, A takes the link down when no good
+  sideband message has arrived for 2,048 cycles. This rule alone gives the bound: A's link goes down at most
+  2,048 cycles plus the sideband delay plus 4 cycles after B's reset, however long B stays in reset.
+- While flits flow, B's zero flits fail their CRC, so A's alignment counts as lost and A starts a retrain
+  within the bound of the flit alignment section. The link stays in retrain until one of the other rules
+  takes it down.
+- When B leaves reset with ``LINK_EN`` set, its PARAM takes A's link down at once if A is up or retraining,
+  and starts a new bring-up if A is training.
+
+A silence of 2,048 cycles means that about seven ALIVE messages in a row were lost, so sideband errors
+alone do not take the link down. The ``lane_train_peer_reset`` test holds one adapter in reset for 6,144
+cycles in each of the up, switch, repair and retrain states (the last after the RETRAIN exchange has
+finished) and measures 2,004 to 2,048 cycles from the reset to the other adapter's drain, with a 12-cycle
+sideband.
 
 Link states
 -----------
