@@ -150,7 +150,7 @@ module kd_regs
       link_en_r        <= 1'b0;
       mode_req_r       <= '0;
       wrr_r            <= 32'h1111_1111;
-      replay_timeout_r <= 16'd1024;
+      replay_timeout_r <= 16'd384;
       replay_limit_r   <= 8'd8;
       repair_thresh_r  <= '0;
       irq_enable_r     <= '0;

@@ -291,7 +291,7 @@ module tb_regs;
     expect_read(12'h008, 32'h0);
     expect_read(12'h00C, 32'h0000_1000);
     expect_read(12'h010, 32'h1111_1111);
-    expect_read(12'h014, 32'd1024);
+    expect_read(12'h014, 32'd384);
     expect_read(12'h018, 32'd8);
     expect_read(12'h01C, 32'h0);
     expect_read(12'h020, 32'h0);
@@ -342,7 +342,7 @@ module tb_regs;
     end
     if (wrr !== model_wrr) errors++;
     write(12'h014, 32'hFFFF_ABCD, 4'b0001);
-    expect_read(12'h014, 32'h0000_04CD);
+    expect_read(12'h014, 32'h0000_01CD);
     write(12'h014, 32'hFFFF_ABCD);
     expect_read(12'h014, 32'h0000_ABCD);
     write(12'h018, 32'h0000_0155);
