@@ -10,8 +10,8 @@ module kd_train
     parameter int unsigned DOWN_HOLD    = 256,    // pause before a new bring-up
     parameter int unsigned SB_RETRY     = 512,
     parameter int unsigned SB_TRIES     = 8,
-    parameter int unsigned SB_ALIVE     = 256,    // idle sideband to an ALIVE message
-    parameter int unsigned SB_QUIET     = 2048    // silent peer to link-down
+    parameter int unsigned ALIVE_CYCLES = 256,    // idle sideband to an ALIVE message
+    parameter int unsigned QUIET_CYCLES = 2048    // silent peer to link-down
 ) (
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
@@ -140,8 +140,8 @@ module kd_train
   kd_sideband #(
       .RETRY_CYCLES(SB_RETRY),
       .MAX_TRIES   (SB_TRIES),
-      .ALIVE_CYCLES(SB_ALIVE),
-      .QUIET_CYCLES(SB_QUIET)
+      .ALIVE_CYCLES(ALIVE_CYCLES),
+      .QUIET_CYCLES(QUIET_CYCLES)
   ) u_sideband (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
