@@ -618,10 +618,10 @@ exactly once, and a transfer while ``i_rst_n`` is low has no effect.
      - RW
      - [15:0] cycles without ack progress before a timeout replay. Reset 384, about 2.5 round trips at
        ``PHY_DLY=32``. A receiver sends no second NAK in an error episode, so a lost NAK, or a replayed flit
-       that fails again, is recovered only by this timeout. Each such loss stops payload at the transmit pins for at most
-       ``REPLAY_TIMEOUT`` + 32 cycles (the timer starts at the last ack progress or replay start, and a
-       replay reaches the pins within 32 cycles of its start). The 256-cycle limit of a mode switch does not
-       cover these recovery gaps
+       that fails again, is recovered only by this timeout. Each such loss stops payload at the transmit
+       pins for at most ``REPLAY_TIMEOUT`` + 32 cycles (the timer starts at the last ack progress or replay
+       start, and a replay reaches the pins within 32 cycles of its start). The 256-cycle limit of a mode
+       switch does not cover these recovery gaps
    * - 0x018
      - REPLAY_LIMIT
      - RW

@@ -60,9 +60,11 @@ So the lane layer judges every flit:
 - after 8 failed flits in a row the alignment counts as lost, and a flit that passes ends the run.
 
 While the link is up a lost alignment starts a retrain in the cycle it is reported. The retrain starts at most
-8 flit slots plus 44 cycles after the first failing flit has arrived, that is 76 cycles at x16 and 108 at x8.
-The 44 cycles are the verdict limit of 40 cycles after a flit's last beat, the 3-cycle CRC delay and one
-register. A random flit is taken for a good one with a probability near 2^-32, so a misaligned receiver
+8 flit slots plus 44 cycles after the first cycle of the first failing flit at the receive pins, that is 76
+cycles at x16 and 108 at x8. The 44 cycles are the LL verdict limit of 40 cycles after a flit's last beat,
+which bounds the flit's CRC result as well, and the registers from the result to the retrain. The decoder
+reports an uncorrectable flit no later than a corrected one (``rs_dec_rand`` measures 19 cycles for both on
+the slow path). A random flit is taken for a good one with a probability near 2^-32, so a misaligned receiver
 cannot stay up. Random errors cannot end the alignment in practice, because 8 failures in a row at an
 uncorrectable rate of one flit in 1,000 have a probability near 10^-24.
 
@@ -249,11 +251,11 @@ A retrain that is not up again within 16,384 cycles of its start fails and takes
 Link-down
 ---------
 
-The link goes down when ``CTRL.LINK_EN`` is cleared (the adapter also sends DOWN), when DOWN arrives, when
-the peer sends PARAM while the link is up or retraining (the peer has restarted), when the peer's sideband
-is quiet, when a retrain fails, or when a sideband request runs out of retries. The controller pulses ``abort``, raises ``link_down`` and
-holds it for a 64-cycle drain. It then waits 256 cycles and, if ``CTRL.LINK_EN`` is still set, starts a new
-bring-up.
+The link goes down when ``CTRL.LINK_EN`` is cleared (the adapter also sends DOWN), when DOWN arrives, when the
+peer sends PARAM while the link is up or retraining (the peer has restarted), when the peer's sideband is
+quiet, when a retrain fails, or when a sideband request runs out of retries. The controller pulses ``abort``,
+raises ``link_down`` and holds it for a 64-cycle drain. It then waits 256 cycles and, if ``CTRL.LINK_EN`` is
+still set, starts a new bring-up.
 
 Peer restart
 ~~~~~~~~~~~~
