@@ -599,6 +599,12 @@ Registers
 Registers are 32 bits at 12-bit byte addresses. Unlisted addresses read 0 and answer PSLVERR. Counters are
 32-bit, saturate, and clear on any write. ``sw/kd_regs.h`` has the same map for software.
 
+``o_apb_pready`` is low while ``i_rst_n`` is low and in the first cycle after it rises, and high from then
+on, so an access never waits except at reset. A transfer whose setup phase falls in that first cycle
+completes in the second cycle like any other. A transfer whose access phase falls in the first cycle (its
+setup phase was in reset) is held for one cycle and completes in the second. Either way a write takes effect
+exactly once, and a transfer while ``i_rst_n`` is low has no effect.
+
 .. list-table::
    :header-rows: 1
 
@@ -632,7 +638,12 @@ Registers are 32 bits at 12-bit byte addresses. Unlisted addresses read 0 and an
    * - 0x014
      - REPLAY_TIMEOUT
      - RW
-     - [15:0] cycles without ack progress before a timeout replay. Reset 1024
+     - [15:0] cycles without ack progress before a timeout replay. Reset 384, about 2.5 round trips at
+       ``PHY_DLY=32``. A receiver sends no second NAK in an error episode, so a lost NAK, or a replayed flit
+       that fails again, is recovered only by this timeout. Each such loss stops payload at the transmit
+       pins for at most ``REPLAY_TIMEOUT`` + 32 cycles (the timer starts at the last ack progress or replay
+       start, and a replay reaches the pins within 32 cycles of its start). The 256-cycle limit of a mode
+       switch does not cover these recovery gaps
    * - 0x018
      - REPLAY_LIMIT
      - RW
