@@ -5,13 +5,12 @@ module kd_link_rx
     input logic i_clk,
     input logic i_rst_n,
 
-    // The lane layer gates raw beats with the receive enable, and the decoder
-    // cuts aborted flits, so neither changes anything here.
+    // The lane layer gates raw beats with the receive enable
     /* verilator lint_off UNUSEDSIGNAL */
     input logic i_rx_en,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_init,
     input logic i_abort,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // raw beats from the lane layer
     input logic                      i_raw_valid,
@@ -67,7 +66,10 @@ module kd_link_rx
     output logic       o_evt_crc_fail,
     output logic       o_evt_uncorr,
     output logic [4:0] o_evt_corr_symbols,
-    output logic       o_evt_ll_poison
+    output logic       o_evt_ll_poison,
+
+    // no flit held, no verdict or final copy to come
+    output logic o_idle
 );
 
   localparam int unsigned RX_SLOTS = 1 << RX_SLOT_W;
@@ -98,6 +100,7 @@ module kd_link_rx
   logic fix_valid;
   logic [31:0] fix_delta;
   logic [RX_SLOT_W-1:0] fix_slot;
+  logic fix_idle;
 
   kd_crc_fix u_crc_fix (
       .i_clk   (i_clk),
@@ -106,7 +109,8 @@ module kd_link_rx
       .i_status(i_dec_status),
       .o_valid (fix_valid),
       .o_delta (fix_delta),
-      .o_slot  (fix_slot)
+      .o_slot  (fix_slot),
+      .o_idle  (fix_idle)
   );
 
   // JOIN AND LL VERDICTS
@@ -115,10 +119,12 @@ module kd_link_rx
   logic [RX_SLOTS-1:0][7:0] slot_flit_num;
   logic [RX_SLOTS-1:0] slot_done;
   logic [RX_SLOTS-1:0] slot_pass;
+  logic join_idle;
 
   kd_ll_join u_join (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_abort           (i_abort),
       .i_raw_valid       (i_raw_valid),
       .i_raw_idx         (i_raw_idx),
       .i_crc_valid       (crc_valid),
@@ -152,8 +158,11 @@ module kd_link_rx
       .o_evt_crc_fail    (o_evt_crc_fail),
       .o_evt_uncorr      (o_evt_uncorr),
       .o_evt_corr_symbols(o_evt_corr_symbols),
-      .o_evt_ll_poison   (o_evt_ll_poison)
+      .o_evt_ll_poison   (o_evt_ll_poison),
+      .o_idle            (join_idle)
   );
+
+  assign o_idle = join_idle && fix_idle;
 
   // IN-ORDER UNPACK
   kd_frag_t [FRAGS_PER_BEAT-1:0] frag;

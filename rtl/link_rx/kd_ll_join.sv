@@ -8,6 +8,7 @@ module kd_ll_join
     input logic i_rst_n,
 
     // raw flits and their CRC
+    input logic                  i_abort,
     input logic                  i_raw_valid,
     input logic [BEAT_IDX_W-1:0] i_raw_idx,
     input logic                  i_crc_valid,
@@ -54,7 +55,8 @@ module kd_ll_join
     output logic       o_evt_crc_fail,
     output logic       o_evt_uncorr,
     output logic [4:0] o_evt_corr_symbols,
-    output logic       o_evt_ll_poison
+    output logic       o_evt_ll_poison,
+    output logic       o_idle
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
@@ -77,7 +79,10 @@ module kd_ll_join
 
   slot_t raw_slot_r;
   slot_t crc_slot_r;
+  logic raw_open_r;  // raw beat 0 taken, last beat not yet
 
+  logic raw_take;
+  logic raw_last;
   logic alloc;
   logic [31:0] crc_diff_in;
 
@@ -124,16 +129,23 @@ module kd_ll_join
   // RAW FLIT SLOTS
   // The decoder gives complete flits consecutive slots, so counting complete raw
   // flits and CRC results reproduces its slot numbers without a side channel.
-  assign alloc = i_raw_valid && (i_raw_idx == '0);
+  // Like the decoder, a beat that comes with the abort is taken only when it is
+  // the last beat of its flit.
+  assign raw_last = i_raw_valid && (i_raw_idx == LAST_BEAT);
+  assign raw_take = i_raw_valid && (!i_abort || raw_last);
+  assign alloc = raw_take && (i_raw_idx == '0);
   assign crc_diff_in = i_crc_calc ^ i_crc_rcvd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       raw_slot_r <= '0;
       crc_slot_r <= '0;
+      raw_open_r <= 1'b0;
     end else begin
-      if (i_raw_valid && (i_raw_idx == LAST_BEAT)) raw_slot_r <= raw_slot_r + 1'b1;
+      if (raw_last) raw_slot_r <= raw_slot_r + 1'b1;
       if (i_crc_valid) crc_slot_r <= crc_slot_r + 1'b1;
+      if (raw_last || i_abort) raw_open_r <= 1'b0;
+      else if (alloc) raw_open_r <= 1'b1;
     end
   end
 
@@ -271,10 +283,14 @@ module kd_ll_join
     end
   end
 
-  assign o_evt_crc_fail     = evt_crc_fail_r;
-  assign o_evt_uncorr       = evt_uncorr_r;
+  assign o_evt_crc_fail = evt_crc_fail_r;
+  assign o_evt_uncorr = evt_uncorr_r;
   assign o_evt_corr_symbols = evt_corr_symbols_r;
-  assign o_evt_ll_poison    = evt_ll_poison_r;
+  assign o_evt_ll_poison = evt_ll_poison_r;
+
+  // IDLE
+  // A raw flit is owed a verdict from its beat 0 until its term has been joined.
+  assign o_idle = !raw_open_r && !i_crc_valid && ((crc_seen_r & ~done_r) == '0) && fc_empty;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -309,6 +325,8 @@ module kd_ll_join
   ) && $stable(
       o_fc_index
   )));
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !o_vd_valid && !o_fc_valid);
   a_hidden_owed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hidden_owed_r != 2'd3);
 `endif

@@ -19,11 +19,14 @@ module kd_rs_dec
     output logic                            o_beat_valid,
     output kd_beat_t                        o_beat,
     output logic           [BEAT_IDX_W-1:0] o_beat_idx,
-    output logic           [ RX_SLOT_W-1:0] o_beat_slot
+    output logic           [ RX_SLOT_W-1:0] o_beat_slot,
+    output logic                            o_idle
 );
 
   localparam int unsigned SLOTS = 1 << RX_SLOT_W;
   localparam int unsigned FAST_DEPTH = 3;  // kd_rs_fast stages ahead of its outputs
+  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
+  localparam int unsigned LATE_CYCLES = 2;  // beat delay of a flit with a two-pass CRC term
 
   typedef struct packed {
     kd_fec_e     fec;
@@ -45,9 +48,10 @@ module kd_rs_dec
   flit_info_t info_r[SLOTS];
   logic flit_done;
 
-  assign beat_ok = i_beat_valid && !i_flush;
+  // A last beat that arrives with the flush completes its flit, which is then kept.
+  assign beat_ok = i_beat_valid && (!i_flush || (i_beat_idx == LAST_BEAT));
   assign beat_first = beat_ok && (i_beat_idx == '0);
-  assign beat_last = beat_ok && (i_beat_idx == BEAT_IDX_W'(FLIT_BEATS - 1));
+  assign beat_last = beat_ok && (i_beat_idx == LAST_BEAT);
   assign flit_fec = beat_first ? i_fec : cur_fec_r;
 
   always_ff @(posedge i_clk) begin
@@ -63,6 +67,18 @@ module kd_rs_dec
           flit_num: cur_flit_num_r,
           ll: i_ll_meta
       };
+    end
+  end
+
+  logic open_r;  // a flit has started and not yet ended
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else if (beat_last || i_flush) begin
+      open_r <= 1'b0;
+    end else if (beat_first) begin
+      open_r <= 1'b1;
     end
   end
 
@@ -407,7 +423,39 @@ module kd_rs_dec
   end
 
   // FLIT BUFFER
+  // A flit with more than four errors in a codeword needs two passes of the CRC
+  // term, so its beats wait two more cycles and reach the unpacker after the term.
   logic [RX_SLOT_W-1:0] head_slot;
+  logic buffer_reading;
+  logic status_late;
+  logic [LATE_CYCLES-1:0] late_valid_r;
+  logic [LATE_CYCLES-1:0][RX_SLOT_W-1:0] late_slot_r;
+  logic [SLOTS-1:0] release_mask;
+
+  always_comb begin
+    status_late = 1'b0;
+    for (int e = 0; e < MAX_ERRS; e++) begin
+      if ((e % RS_T_MAX) >= RS_T_MAX / 2 && status_nxt.errs[e].valid) status_late = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= '0;
+    end else begin
+      late_valid_r <= {late_valid_r[LATE_CYCLES-2:0], status_valid_nxt && status_late};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_slot_r <= {late_slot_r[LATE_CYCLES-2:0], status_nxt.slot};
+  end
+
+  always_comb begin
+    release_mask = '0;
+    if (status_valid_nxt && !status_late) release_mask[status_nxt.slot] = 1'b1;
+    if (late_valid_r[LATE_CYCLES-1]) release_mask[late_slot_r[LATE_CYCLES-1]] = 1'b1;
+  end
 
   kd_rs_flitbuf u_flitbuf (
       .i_clk         (i_clk),
@@ -419,38 +467,33 @@ module kd_rs_dec
       .i_solved_valid(status_valid_nxt),
       .i_solved_slot (status_nxt.slot),
       .i_solved_errs (status_nxt.errs),
+      .i_release     (release_mask),
       .o_beat_valid  (o_beat_valid),
       .o_beat        (o_beat),
       .o_beat_idx    (o_beat_idx),
       .o_beat_slot   (o_beat_slot),
       .o_flit_done   (flit_done),
-      .o_head_slot   (head_slot)
+      .o_head_slot   (head_slot),
+      .o_reading     (buffer_reading)
   );
+
+  // IDLE
+  // Every status leaves before its flit is read out, so an empty buffer owes nothing.
+  assign o_idle = !open_r && (used_r == '0) && !buffer_reading && !o_status_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic in_flit_r;
   logic [BEAT_IDX_W-1:0] next_idx_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_flit_r  <= 1'b0;
-      next_idx_r <= '0;
-    end else if (i_flush) begin
-      in_flit_r  <= 1'b0;
-      next_idx_r <= '0;
-    end else if (beat_ok) begin
-      in_flit_r  <= !beat_last;
-      next_idx_r <= i_beat_idx + 1'b1;
-    end
+    if (beat_ok) next_idx_r <= i_beat_idx + 1'b1;
   end
 
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_ok && in_flit_r |-> i_beat_idx == next_idx_r);
+    beat_ok && open_r |-> i_beat_idx == next_idx_r);
   a_flit_starts_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_ok && !in_flit_r |-> i_beat_idx == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_ok && !open_r |-> i_beat_idx == '0);
   a_buffer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_first |-> used_r < (RX_SLOT_W + 1)'(SLOTS));
   a_head_matches :
@@ -467,6 +510,8 @@ module kd_rs_dec
   a_slow_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fy_valid && !fy_tag.cw |-> ##2 fy_valid && fy_tag.cw);
+  a_idle_owes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !o_beat_valid);
   a_status_clean_without_fec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_status_valid && o_status.fec == FEC_OFF |-> !o_status.corrected && !o_status.uncorrectable);

@@ -3,24 +3,26 @@ module kd_rs_flitbuf
   import kd_pkg::*;
   import kd_rs_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Raw beats
-    input  logic                      i_wr_valid,
-    input  logic     [ RX_SLOT_W-1:0] i_wr_slot,
-    input  logic     [BEAT_IDX_W-1:0] i_wr_idx,
-    input  kd_beat_t                  i_wr_beat,
-    // Status of a flit, the cycle before it leaves the decoder
-    input  logic                      i_solved_valid,
-    input  logic     [ RX_SLOT_W-1:0] i_solved_slot,
-    input  kd_err_t  [  MAX_ERRS-1:0] i_solved_errs,
+    input  logic                          i_wr_valid,
+    input  logic     [     RX_SLOT_W-1:0] i_wr_slot,
+    input  logic     [    BEAT_IDX_W-1:0] i_wr_idx,
+    input  kd_beat_t                      i_wr_beat,
+    // Status of a flit, the cycle before it leaves the decoder, and flits free to leave
+    input  logic                          i_solved_valid,
+    input  logic     [     RX_SLOT_W-1:0] i_solved_slot,
+    input  kd_err_t  [      MAX_ERRS-1:0] i_solved_errs,
+    input  logic     [(1<<RX_SLOT_W)-1:0] i_release,
     // Corrected beats
-    output logic                      o_beat_valid,
-    output kd_beat_t                  o_beat,
-    output logic     [BEAT_IDX_W-1:0] o_beat_idx,
-    output logic     [ RX_SLOT_W-1:0] o_beat_slot,
-    output logic                      o_flit_done,     // last beat of the head flit read
-    output logic     [ RX_SLOT_W-1:0] o_head_slot
+    output logic                          o_beat_valid,
+    output kd_beat_t                      o_beat,
+    output logic     [    BEAT_IDX_W-1:0] o_beat_idx,
+    output logic     [     RX_SLOT_W-1:0] o_beat_slot,
+    output logic                          o_flit_done,     // last beat of the head flit read
+    output logic     [     RX_SLOT_W-1:0] o_head_slot,
+    output logic                          o_reading        // beats read and not yet out
 );
 
   localparam int unsigned SLOTS = 1 << RX_SLOT_W;
@@ -57,7 +59,7 @@ module kd_rs_flitbuf
       if (issue) beat_r <= beat_r + 1'b1;
       if (issue_last) head_r <= head_r + 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
-        if (i_solved_valid && (i_solved_slot == RX_SLOT_W'(s))) solved_r[s] <= 1'b1;
+        if (i_release[s]) solved_r[s] <= 1'b1;
         else if (issue_last && (head_r == RX_SLOT_W'(s))) solved_r[s] <= 1'b0;
       end
     end
@@ -157,12 +159,12 @@ module kd_rs_flitbuf
   assign o_beat_slot = out_slot_r;
   assign o_flit_done = issue_last;
   assign o_head_slot = head_r;
+  assign o_reading = rd_valid_r || out_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_solved_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_solved_valid |-> !solved_r[i_solved_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & solved_r) == '0);
   a_no_write_to_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid && (beat_r != '0) |-> i_wr_slot != head_r);

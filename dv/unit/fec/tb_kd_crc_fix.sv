@@ -6,6 +6,7 @@ module tb_kd_crc_fix;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned RESET_AT_STATUS = 333;  // this status is cut by a reset of the term pipeline
   localparam int unsigned STATUS_W = 360;
+  localparam int unsigned MULTI_LATENCY_MAX = 6;  // status to term, two passes
 
   logic clk = 1'b0;
   logic rx_rst_n;
@@ -44,6 +45,9 @@ module tb_kd_crc_fix;
   int errors = 0;
   int fix_checked = 0;
   int dropped = 1;  // statuses cut by the reset
+  int max_multi_latency = 0;
+  int max_queue = 0;
+  logic fix_idle;
   logic fix_rst_seen_r = 1'b1;
   bit raw_done = 1'b0;
   bit status_done = 1'b0;
@@ -68,7 +72,8 @@ module tb_kd_crc_fix;
       .i_status(status),
       .o_valid (fix_valid),
       .o_delta (fix_delta),
-      .o_slot  (fix_slot)
+      .o_slot  (fix_slot),
+      .o_idle  (fix_idle)
   );
 
   always #1 clk = ~clk;
@@ -113,20 +118,44 @@ module tb_kd_crc_fix;
         $display("ERROR: term valid during reset or in the first cycle after it");
         errors++;
       end
-    end else if (fix_valid) begin
-      if (fix_q.size() == 0) begin
-        $display("ERROR: unexpected term at cycle %0d", cycle);
+    end else begin
+      // Idle exactly when no status sampled before this edge still owes its term
+      int owed;
+      owed = 0;
+      foreach (fix_q[k]) if (fix_q[k].cycle < cycle) owed++;
+      if (fix_idle !== (owed == 0)) begin
+        $display("ERROR: idle %0d with %0d terms owed at cycle %0d", fix_idle, owed, cycle);
+        errors++;
+      end
+    end
+    if (!fix_rst_seen_r && cycle > 0 && fix_valid) begin
+      int found;
+      found = -1;
+      foreach (fix_q[k]) if (found < 0 && status_mem[fix_q[k].flit][359:356] == fix_slot) found = k;
+      if (found < 0) begin
+        $display("ERROR: unexpected term for slot %0d at cycle %0d", fix_slot, cycle);
         errors++;
       end else begin
         exp_t e;
         logic [31:0] exp_delta;
-        e = fix_q.pop_front();
+        longint latency;
+        e = fix_q[found];
+        fix_q.delete(found);
         exp_delta = status_mem[e.flit][31:0];
-        if (cycle != e.cycle + 2) begin
-          $display("ERROR: status %0d term latency %0d", e.flit, cycle - e.cycle);
-          errors++;
+        latency   = cycle - e.cycle;
+        if (one_pass(e.flit)) begin
+          if (latency != 2) begin
+            $display("ERROR: status %0d needs one pass, term latency %0d", e.flit, latency);
+            errors++;
+          end
+        end else begin
+          if (latency > max_multi_latency) max_multi_latency = int'(latency);
+          if (latency > MULTI_LATENCY_MAX) begin
+            $display("ERROR: status %0d term latency %0d", e.flit, latency);
+            errors++;
+          end
         end
-        if (fix_delta !== exp_delta || fix_slot !== status_mem[e.flit][359:356]) begin
+        if (fix_delta !== exp_delta) begin
           $display("ERROR: status %0d delta %08x exp %08x slot %0d", e.flit, fix_delta, exp_delta,
                    fix_slot);
           errors++;
@@ -134,6 +163,16 @@ module tb_kd_crc_fix;
         delta_seen[e.flit] = fix_delta;
         delta_done[e.flit] = 1'b1;
         fix_checked++;
+      end
+    end
+    if (fix_rst_n && !fix_rst_seen_r && (dut.queue_count > max_queue))
+      max_queue = int'(dut.queue_count);
+    if (!fix_rst_n) begin
+      while (fix_q.size() != 0) begin
+        delta_done[fix_q[$].flit] = 1'b1;
+        delta_seen[fix_q[$].flit] = status_mem[fix_q[$].flit][31:0];
+        void'(fix_q.pop_back());
+        dropped++;
       end
     end
   end
@@ -197,19 +236,57 @@ module tb_kd_crc_fix;
     @(negedge clk);
   endtask
 
+  // Statuses follow the decoder: one flit per four cycles or more, and a status 2 (no FEC), 5 (fast
+  // path) or 16 cycles (slow path) after the last beat, at most one per cycle. A status that needs
+  // two passes comes from the slow path. Runs of back-to-back flits put single-pass statuses right
+  // behind statuses that need two passes.
+  function automatic bit one_pass(int n);
+    logic [1:0] need;
+    int span;
+    span = (status_mem[n][353:352] == 2'd2) ? 220 : ((status_mem[n][353:352] == 2'd1) ? 236 : 252);
+    need = '0;
+    for (int e = 0; e < MAX_ERRS; e++) begin
+      if (status_mem[n][332-20*e+16] && int'(status_mem[n][332-20*e+8+:8]) < span)
+        need[(e%8)/4] = 1'b1;
+    end
+    return need != 2'b11;
+  endfunction
+
   task automatic drive_status(int count);
-    exp_t e;
+    longint due[MAX_FLITS];
+    bit taken[longint];
+    longint last_beat;
+    longint t;
+    int order[$];
+    last_beat = cycle + 8;
     for (int n = 0; n < count; n++) begin
+      last_beat += 4;
+      if (n % 200 >= 100 && $urandom_range(0, 3) == 0) last_beat += $urandom_range(1, 6);
+      if (!one_pass(n)) t = last_beat + 16;
+      else begin
+        case ($urandom_range(
+            0, 3
+        ))
+          0: t = last_beat + 2;
+          3: t = last_beat + 16;
+          default: t = last_beat + 5;
+        endcase
+      end
+      while (taken.exists(t)) t++;
+      taken[t] = 1'b1;
+      due[n]   = t;
+      order.push_back(n);
+    end
+    order.sort() with (due[item]);
+    foreach (order[k]) begin
+      int   n;
+      exp_t e;
+      n = order[k];
+      while (cycle < due[n]) status_idle();
       status_valid <= 1'b1;
       status <= unpack_status(status_mem[n]);
-      // The reset also drops the status accepted one cycle before it
+      // The reset drops this status and every term not out by the edge that samples it
       if (n == RESET_AT_STATUS) begin
-        while (fix_q.size() != 0 && fix_q[$].cycle + 1 >= cycle) begin
-          delta_done[fix_q[$].flit] = 1'b1;
-          delta_seen[fix_q[$].flit] = status_mem[fix_q[$].flit][31:0];
-          void'(fix_q.pop_back());
-          dropped++;
-        end
         fix_rst_n <= 1'b0;
         @(negedge clk);
         status_idle();
@@ -222,9 +299,9 @@ module tb_kd_crc_fix;
       e.cycle = cycle;
       fix_q.push_back(e);
       @(negedge clk);
-      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) status_idle();
     end
     repeat (4) status_idle();
+    while (fix_q.size() > 0 && cycle < WATCHDOG_CYCLES) status_idle();
     status_done = 1'b1;
   endtask
 
@@ -289,6 +366,9 @@ module tb_kd_crc_fix;
       $display("ERROR: verdicts not mixed (%0d pass, %0d fail)", passes, fails);
       errors++;
     end
+    $display(
+        "RESULT fec_crc_fix: term latency 2 cycles for one pass, at most %0d otherwise; queue %0d",
+        max_multi_latency, max_queue);
     if (errors == 0) begin
       $display("TEST PASSED: %0d terms checked, verdicts %0d pass %0d fail", fix_checked, passes,
                fails);

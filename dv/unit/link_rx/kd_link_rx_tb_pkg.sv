@@ -270,11 +270,18 @@ package kd_link_rx_tb_pkg;
       s.corrected = (err_mode == ERR_CORR || err_mode == ERR_MISCORR) && fix_pos.size() > 0;
       s.beat0_touched = s.corrected && beat0_fixed();
       s.err_count = s.corrected ? 5'(fix_pos.size()) : 5'd0;
+      // Like the decoder, codeword A (even bytes) fills entries 0 to 7 and B entries 8 to 15
       if (s.corrected) begin
+        int used[2];
+        used = '{0, 0};
         foreach (fix_pos[e]) begin
-          s.errs[e].valid = 1'b1;
-          s.errs[e].pos   = 8'(fix_pos[e]);
-          s.errs[e].value = fix_val[e];
+          int k;
+          k = (MAX_ERRS / 2) * (fix_pos[e] % 2) + used[fix_pos[e]%2];
+          used[fix_pos[e]%2]++;
+          if (used[fix_pos[e]%2] > MAX_ERRS / 2) $fatal(1, "more than eight errors in a codeword");
+          s.errs[k].valid = 1'b1;
+          s.errs[k].pos   = 8'(fix_pos[e]);
+          s.errs[k].value = fix_val[e];
         end
       end
       s.ll.emitted = emitted;

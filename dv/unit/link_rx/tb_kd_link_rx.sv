@@ -54,6 +54,7 @@ module tb_kd_link_rx;
   logic o_evt_uncorr;
   logic [4:0] o_evt_corr_symbols;
   logic o_evt_ll_poison;
+  logic o_idle;
 
   kd_link_rx dut (
       .i_clk              (i_clk),
@@ -102,7 +103,8 @@ module tb_kd_link_rx;
       .o_evt_crc_fail     (o_evt_crc_fail),
       .o_evt_uncorr       (o_evt_uncorr),
       .o_evt_corr_symbols (o_evt_corr_symbols),
-      .o_evt_ll_poison    (o_evt_ll_poison)
+      .o_evt_ll_poison    (o_evt_ll_poison),
+      .o_idle             (o_idle)
   );
 
   always #1 i_clk = ~i_clk;
@@ -139,6 +141,7 @@ module tb_kd_link_rx;
   int max_vd_latency_any;
   longint vd_status_at[16];
   bit vd_few_errors[16];
+  bit vd_owed[16];  // status issued, verdict not yet out
 
   task automatic fail(string msg);
     $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
@@ -186,10 +189,24 @@ module tb_kd_link_rx;
         end
       end
       if (raw_cur != null) begin
+        // A cut flit loses its third beat, which comes with the abort or not at all. An abort
+        // that comes with a last beat leaves the flit whole.
         if (raw_cur.cut && raw_beat == 2) begin
           i_abort <= 1'b1;
+          if ($urandom_range(0, 1) == 0) begin
+            i_raw_valid <= 1'b1;
+            i_raw_beat  <= raw_cur.raw_beat(raw_beat);
+            i_raw_idx   <= BEAT_IDX_W'(raw_beat);
+            i_raw_fec   <= kd_fec_e'(raw_cur.fec);
+            aborts_with_beat++;
+          end
           raw_cur = null;
+          aborts_cut++;
         end else begin
+          if (raw_beat == FLIT_BEATS - 1 && $urandom_range(0, 99) == 0) begin
+            i_abort <= 1'b1;
+            aborts_whole++;
+          end
           i_raw_valid <= 1'b1;
           i_raw_beat  <= raw_cur.raw_beat(raw_beat);
           i_raw_idx   <= BEAT_IDX_W'(raw_beat);
@@ -239,8 +256,17 @@ module tb_kd_link_rx;
           int per_cw[2];
           per_cw = '{0, 0};
           foreach (stat_pend[pick].fix_pos[e]) per_cw[stat_pend[pick].fix_pos[e]%2]++;
-          vd_status_at[stat_pend[pick].emit_index%16]  = cycle + 1;
+          vd_status_at[stat_pend[pick].emit_index%16] = cycle + 1;
+          vd_owed[stat_pend[pick].emit_index%16] = 1;
           vd_few_errors[stat_pend[pick].emit_index%16] = (per_cw[0] <= 2 && per_cw[1] <= 2);
+        end
+        // The decoder holds the beats of a flit with a two-pass CRC term two more cycles
+        if (stat_pend[pick].err_mode == ERR_CORR || stat_pend[pick].err_mode == ERR_MISCORR) begin
+          int per_cw[2];
+          per_cw = '{0, 0};
+          foreach (stat_pend[pick].fix_pos[e]) per_cw[stat_pend[pick].fix_pos[e]%2]++;
+          if ((per_cw[0] > 4 || per_cw[1] > 4) && stat_pend[pick].beat_delay < 4)
+            stat_pend[pick].beat_delay = 4;
         end
         stat_pend[pick].status_cycle = -int'(cycle + 1);  // negative: issued at that cycle
         stat_pend.delete(pick);
@@ -382,7 +408,7 @@ module tb_kd_link_rx;
                  "verdict %0d cycles after its status, at most two errors per codeword", latency));
         end else begin
           if (latency > max_vd_latency_any) max_vd_latency_any = int'(latency);
-          if (latency > 3) fail($sformatf("verdict %0d cycles after its status", latency));
+          if (latency > 6) fail($sformatf("verdict %0d cycles after its status", latency));
         end
         foreach (model.vds[k]) if (found < 0 && model.vds[k].index == int'(o_vd_index)) found = k;
         if (found < 0) fail($sformatf("verdict for index %0d not expected", o_vd_index));
@@ -431,6 +457,33 @@ module tb_kd_link_rx;
       if (o_evt_uncorr) uncorr_seen++;
       corr_symbols_seen += int'(o_evt_corr_symbols);
       if (o_evt_ll_poison) poison_seen++;
+    end
+  end
+
+  // IDLE
+  // Low from a raw beat 0 that is taken until the flit has its verdict: while a raw flit is open,
+  // while a complete flit waits for its status, and while an issued status waits for its verdict.
+  int aborts_cut;
+  int aborts_with_beat;
+  int aborts_whole;
+  int idle_high_cycles;
+  bit raw_open_seen;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || tb_reset) begin
+      raw_open_seen = 0;
+      foreach (vd_owed[k]) vd_owed[k] = 0;
+    end else begin
+      bit owed;
+      owed = raw_open_seen || stat_pend.size() > 0;
+      for (int k = 0; k < 16; k++) if (vd_owed[k] && vd_status_at[k] < cycle) owed = 1;
+      if (o_idle && owed) fail("idle while a flit is owed its verdict");
+      if (o_idle && (o_vd_valid || o_fc_valid)) fail("idle with a verdict or final copy out");
+      if (o_idle) idle_high_cycles++;
+      if (o_vd_valid) vd_owed[o_vd_index] = 0;
+      if (i_raw_valid && (i_raw_idx == BEAT_IDX_W'(FLIT_BEATS - 1))) raw_open_seen = 0;
+      else if (i_abort) raw_open_seen = 0;
+      else if (i_raw_valid && i_raw_idx == '0) raw_open_seen = 1;
     end
   end
 
@@ -633,6 +686,13 @@ module tb_kd_link_rx;
            ));
     if (test_name == "link_rx_random" && (inits_done == 0 || resets_done == 0))
       fail("random run missed its init or its reset");
+    if (test_name == "link_rx_random" && (aborts_with_beat == 0 || aborts_cut == aborts_with_beat ||
+                                          aborts_whole == 0))
+      fail("random run missed an abort case");
+    if (!o_idle) fail("not idle after the drain");
+    $display(
+        "RESULT %s: aborts cutting a flit %0d (%0d with a beat), with a last beat %0d, idle cycles %0d",
+        test_name, aborts_cut, aborts_with_beat, aborts_whole, idle_high_cycles);
     $display(
         "RESULT %s: beats with three headers %0d, class 2 beats with three lines %0d, inits %0d, resets %0d",
         test_name, three_header_beats, three_line_beats, inits_done, resets_done);

@@ -112,6 +112,7 @@ module tb_rs_dec;
   kd_beat_t out_beat;
   logic [BEAT_IDX_W-1:0] out_idx;
   logic [RX_SLOT_W-1:0] out_slot;
+  logic idle;
 
   kd_rs_dec u_dut (
       .i_clk         (clk),
@@ -129,7 +130,8 @@ module tb_rs_dec;
       .o_beat_valid  (out_valid),
       .o_beat        (out_beat),
       .o_beat_idx    (out_idx),
-      .o_beat_slot   (out_slot)
+      .o_beat_slot   (out_slot),
+      .o_idle        (idle)
   );
 
   always #1 clk = ~clk;
@@ -291,6 +293,30 @@ module tb_rs_dec;
     end
   endtask
 
+  // IDLE MODEL
+  // The decoder holds a flit from its accepted beat 0 until its last corrected beat has left. A last
+  // beat that comes with the flush completes its flit, and any other beat with the flush is dropped.
+  bit held_open = 1'b0;
+  int owed = 0;  // flits complete at the input and not yet out
+  int idle_checks = 0;
+  int flush_with_last = 0;
+  int flush_with_beat = 0;
+  int partial_flits = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_open <= 1'b0;
+      owed <= 0;
+    end else if (beat_valid && (beat_idx == BEAT_IDX_W'(FLIT_BEATS - 1))) begin
+      held_open <= 1'b0;
+      owed <= owed + 1;
+    end else if (flush) begin
+      held_open <= 1'b0;
+    end else if (beat_valid && beat_idx == '0) begin
+      held_open <= 1'b1;
+    end
+  end
+
   // MONITOR
   // The reset is synchronous: outputs must be low from the first edge that samples it low
   // through the cycle after the first edge that samples it high.
@@ -303,6 +329,10 @@ module tb_rs_dec;
     end else begin
       if (status_valid) check_status();
       if (out_valid) check_beat();
+      idle_checks++;
+      if (idle !== !(held_open || owed > 0))
+        fail($sformatf("idle %0d with a flit open %0d and %0d flits owed", idle, held_open, owed));
+      if (out_valid && out_idx == BEAT_IDX_W'(FLIT_BEATS - 1)) owed--;
     end
   end
 
@@ -328,9 +358,18 @@ module tb_rs_dec;
   int committed = 0;  // flits since the last reset
   int cut_flits = 0;
 
+  // Now and then the flush comes with a beat: with the last beat the flit is kept, with the beat
+  // after a cut flit's last one that beat is dropped.
   task automatic send_flit(int i);
     int beats;
+    bit flush_on_beat;
     beats = (vecs[i].flush_after >= 0) ? vecs[i].flush_after : FLIT_BEATS;
+    if (beats < FLIT_BEATS) begin
+      flush_on_beat = (partial_flits % 2 == 1);
+      partial_flits++;
+    end else begin
+      flush_on_beat = ($urandom_range(0, 7) == 0);
+    end
     for (int b = 0; b < beats; b++) begin
       if (vecs[i].width == WIDTH_X8) begin
         idle_inputs();
@@ -353,12 +392,22 @@ module tb_rs_dec;
         order.push_back(i);
         committed++;
         last_cycle = cycle;
+        if (flush_on_beat) begin
+          flush = 1'b1;
+          flush_with_last++;
+        end
       end
       @(negedge clk);
     end
     if (beats < FLIT_BEATS) begin
       idle_inputs();
       flush = 1'b1;
+      if (flush_on_beat && beats < FLIT_BEATS - 1) begin
+        beat_valid = 1'b1;
+        beat_idx = BEAT_IDX_W'(beats);
+        beat = vecs[i].raw[BEAT_W*beats+:BEAT_W];
+        flush_with_beat++;
+      end
       @(negedge clk);
     end
   endtask
@@ -435,6 +484,10 @@ module tb_rs_dec;
       $display("RESULT reset cut %0d flits in flight", cut_flits);
       if (cut_flits == 0) fail("the reset cut no flit in flight");
     end
+    if (!idle) fail("not idle after every flit has left");
+    if (flush_with_last == 0 || (partial_flits > 2 && flush_with_beat == 0))
+      fail($sformatf(
+           "flush with a last beat %0d, with another beat %0d", flush_with_last, flush_with_beat));
     if (worst_beat > BEAT_LIMIT)
       fail($sformatf("beats left %0d cycles after the last beat in", worst_beat));
     $display("RESULT flits %0d statuses %0d beats %0d in %0d cycles", order.size(), statuses,
@@ -445,6 +498,8 @@ module tb_rs_dec;
         "RESULT worst status latency: no FEC %0d, fast path %0d (limit %0d), slow path %0d (limit %0d), beyond t %0d",
         worst_off, worst_fast, FAST_LIMIT, worst_slow, SLOW_LIMIT, worst_unc);
     $display("RESULT worst last beat in to last beat out %0d cycles", worst_beat);
+    $display("RESULT idle checked in %0d cycles, flush with a last beat %0d, with another beat %0d",
+             idle_checks, flush_with_last, flush_with_beat);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
