@@ -1,0 +1,130 @@
+// Random flits, aborts, statuses, terms and corrected beats into the LL joiner proof harness.
+module tb_fv_ll_join;
+  import kd_pkg::*;
+
+  localparam int unsigned EPOCHS = 1500;
+  localparam int unsigned EPOCH_CYCLES = 60;  // the proof's small size: four LL headers per epoch
+  localparam int unsigned WATCHDOG = EPOCHS * (EPOCH_CYCLES + 10) + 100;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n;
+  logic i_abort;
+  logic i_raw_go;
+  logic i_raw_ll;
+  logic [LL_TAG_W-1:0] i_raw_tag;
+  logic i_crc_bad;
+  logic i_st_go;
+  logic [RX_SLOT_W-1:0] i_st_slot;
+  logic i_st_uncorr;
+  logic i_st_touched;
+  logic i_fix_go;
+  logic [RX_SLOT_W-1:0] i_fix_slot;
+  logic i_fix_flip;
+  logic i_cb_go;
+  logic i_cb_ll;
+  logic [LL_TAG_W-1:0] i_cb_tag;
+  logic i_fc_ready;
+  logic o_vd_valid;
+  logic [LL_IDX_W-1:0] o_vd_index;
+  logic o_fc_valid;
+  logic o_fc_hidden;
+
+  kd_fv_ll_join harness (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_abort     (i_abort),
+      .i_raw_go    (i_raw_go),
+      .i_raw_ll    (i_raw_ll),
+      .i_raw_tag   (i_raw_tag),
+      .i_crc_bad   (i_crc_bad),
+      .i_st_go     (i_st_go),
+      .i_st_slot   (i_st_slot),
+      .i_st_uncorr (i_st_uncorr),
+      .i_st_touched(i_st_touched),
+      .i_fix_go    (i_fix_go),
+      .i_fix_slot  (i_fix_slot),
+      .i_fix_flip  (i_fix_flip),
+      .i_cb_go     (i_cb_go),
+      .i_cb_ll     (i_cb_ll),
+      .i_cb_tag    (i_cb_tag),
+      .i_fc_ready  (i_fc_ready),
+      .o_vd_valid  (o_vd_valid),
+      .o_vd_index  (o_vd_index),
+      .o_fc_valid  (o_fc_valid),
+      .o_fc_hidden (o_fc_hidden)
+  );
+
+  always #1 i_clk = ~i_clk;
+
+  int unsigned cycles = 0;
+  always @(posedge i_clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycles);
+  end
+
+  // COVERAGE
+  int unsigned verdicts = 0;
+  int unsigned cuts = 0;
+  int unsigned aborts_on_last = 0;
+  int unsigned hidden_finals = 0;
+  int unsigned finals = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (o_vd_valid) verdicts++;
+      if (harness.cut) cuts++;
+      if (i_abort && harness.raw_last && harness.copy_open_r) aborts_on_last++;
+      if (harness.fc_taken) begin
+        finals++;
+        if (o_fc_hidden) hidden_finals++;
+      end
+    end
+  end
+
+  int seed = 1;
+
+  // Every slot and term choice is random; the harness takes only those the decoder could give
+  task automatic drive_cycle();
+    i_abort = ($urandom_range(0, 29) == 0);
+    i_raw_go = ($urandom_range(0, 3) != 0);
+    i_raw_ll = ($urandom_range(0, 1) == 0);
+    i_raw_tag = LL_TAG_W'($urandom);
+    i_crc_bad = ($urandom_range(0, 3) == 0);
+    i_st_go = ($urandom_range(0, 1) == 0);
+    i_st_slot = harness.head_r + RX_SLOT_W'($urandom_range(0, 3));
+    i_st_uncorr = ($urandom_range(0, 7) == 0);
+    i_st_touched = ($urandom_range(0, 1) == 0);
+    i_fix_go = ($urandom_range(0, 1) == 0);
+    i_fix_slot = harness.head_r + RX_SLOT_W'($urandom_range(0, 3));
+    i_fix_flip = ($urandom_range(0, 3) == 0);
+    i_cb_go = ($urandom_range(0, 2) == 0);
+    i_cb_ll = ($urandom_range(0, 1) == 0);
+    i_cb_tag = LL_TAG_W'($urandom);
+    i_fc_ready = ($urandom_range(0, 2) != 0);
+  endtask
+
+  initial begin
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    i_rst_n = 1'b0;
+    drive_cycle();
+    for (int e = 0; e < EPOCHS; e++) begin
+      @(negedge i_clk);
+      i_rst_n = 1'b0;
+      drive_cycle();
+      @(negedge i_clk);
+      i_rst_n = 1'b1;
+      for (int c = 0; c < EPOCH_CYCLES; c++) begin
+        drive_cycle();
+        @(negedge i_clk);
+      end
+    end
+    $display("RESULT formal_ll_join verdicts=%0d cuts=%0d aborts_on_last_beat=%0d finals=%0d hidden=%0d",
+             verdicts, cuts, aborts_on_last, finals, hidden_finals);
+    if (verdicts == 0 || cuts == 0 || aborts_on_last == 0 || hidden_finals == 0)
+      $fatal(1, "TEST FAILED: a case was never reached");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,348 @@
+// Proof harness for kd_ll_join: one verdict per emitted LL copy and one final copy per hidden message.
+module kd_fv_ll_join
+  import kd_pkg::*;
+#(
+    localparam int unsigned SLOTS   = 1 << RX_SLOT_W,
+    localparam int unsigned INDEXES = 1 << LL_IDX_W
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    // raw flits and the abort
+    input logic                 i_abort,
+    input logic                 i_raw_go,
+    input logic                 i_raw_ll,    // raw beat 0 qualifies for a speculative copy
+    input logic [ LL_TAG_W-1:0] i_raw_tag,
+    input logic                 i_crc_bad,   // raw CRC differs in bit 0
+    // decoder: statuses, terms and corrected beat 0, each taken only where the decoder could give it
+    input logic                 i_st_go,
+    input logic [RX_SLOT_W-1:0] i_st_slot,
+    input logic                 i_st_uncorr,
+    input logic                 i_st_touched,
+    input logic                 i_fix_go,
+    input logic [RX_SLOT_W-1:0] i_fix_slot,
+    input logic                 i_fix_flip,  // correction term flips bit 0
+    input logic                 i_cb_go,
+    input logic                 i_cb_ll,     // corrected header has LL
+    input logic [ LL_TAG_W-1:0] i_cb_tag,
+    input logic                 i_fc_ready,
+    output logic                o_vd_valid,
+    output logic [ LL_IDX_W-1:0] o_vd_index,
+    output logic                o_fc_valid,
+    output logic                o_fc_hidden
+);
+
+  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
+
+  // The joiner compares CRC words as a whole, so one bit of each stands for all 32
+  logic [31:0] crc_diff;
+  logic [31:0] fix_delta;
+
+  assign crc_diff  = {31'h0, i_crc_bad};
+  assign fix_delta = {31'h0, i_fix_flip};
+
+  // RAW BEATS
+  // Beats of a flit come in order. After an abort the next flit starts at beat 0.
+  logic [BEAT_IDX_W-1:0] raw_idx_r;
+  logic raw_last;
+
+  assign raw_last = i_raw_go && (raw_idx_r == LAST_BEAT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) raw_idx_r <= '0;
+    else if (i_raw_go) raw_idx_r <= raw_idx_r + 1'b1;
+  end
+
+  // Raw CRC one cycle after the last beat, as kd_crc_rx gives it
+  logic crc_valid_r;
+  logic [31:0] crc_diff_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) crc_valid_r <= 1'b0;
+    else crc_valid_r <= raw_last;
+    crc_diff_r <= crc_diff;
+  end
+
+  // LL PORT MODEL
+  // A copy leaves on raw beat 0 unless the abort comes with it. An abort before the
+  // flit's last beat cuts the copy, and the LL port gives it the aborted verdict.
+  logic tap;
+  logic cut;
+  logic copy_open_r;
+  logic [LL_IDX_W-1:0] next_index_r;
+  kd_ll_meta_t meta_r;
+  logic [INDEXES-1:0] owed_r;  // emitted, not cut, no verdict yet
+  logic [INDEXES-1:0][LL_TAG_W-1:0] tag_r;
+
+  assign tap = i_raw_go && (raw_idx_r == '0) && !i_abort && i_raw_ll;
+  assign cut = i_abort && copy_open_r && !raw_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_open_r  <= 1'b0;
+      next_index_r <= '0;
+      meta_r       <= '0;
+      owed_r       <= '0;
+    end else begin
+      if (tap) copy_open_r <= 1'b1;
+      else if (raw_last || i_abort) copy_open_r <= 1'b0;
+      if (tap) next_index_r <= next_index_r + 1'b1;
+      if (i_raw_go && (raw_idx_r == '0) && !i_abort) begin
+        meta_r <= '{emitted: tap, tag: i_raw_tag, index: next_index_r};
+      end
+      if (cut) owed_r[meta_r.index] <= 1'b0;
+      if (o_vd_valid) owed_r[o_vd_index] <= 1'b0;
+      if (tap) owed_r[next_index_r] <= 1'b1;
+    end
+    if (tap) tag_r[next_index_r] <= i_raw_tag;
+  end
+
+  // DECODER MODEL
+  // A beat that comes with the abort is kept only when it completes its flit. Complete
+  // flits take consecutive slots, and each gets one status, one term and one beat 0.
+  logic [RX_SLOT_W-1:0] tail_r;
+  logic [RX_SLOT_W-1:0] head_r;
+  logic [SLOTS-1:0] complete_r;
+  logic [SLOTS-1:0] status_r;
+  logic [SLOTS-1:0] termed_r;
+  logic [SLOTS-1:0] pass_r;
+  logic [SLOTS-1:0] touched_r;
+  kd_ll_meta_t [SLOTS-1:0] slot_meta_r;
+  logic [SLOTS-1:0] uncorr_r;
+  logic [SLOTS-1:0][31:0] slot_crc_r;
+  logic [SLOTS-1:0][LL_TAG_W-1:0] cb_tag_r;
+  logic [2:0] cb_ll_count_r;
+  logic st_valid;
+  logic fix_valid;
+  logic cb_valid;
+  logic fix_pass;
+  kd_dec_status_t status;
+  kd_beat_t cb_beat;
+  kd_hdr_t cb_hdr;
+  kd_ll_desc_t cb_desc;
+
+  assign st_valid = i_st_go && complete_r[i_st_slot] && !status_r[i_st_slot];
+  assign fix_valid = i_fix_go && status_r[i_fix_slot] && !termed_r[i_fix_slot];
+  // Beat 0 leaves in slot order once the flit has its status. At most four corrected headers
+  // with LL come between resets, which keeps the final copy queue within its depth.
+  assign cb_valid = i_cb_go && complete_r[head_r] && status_r[head_r] &&
+      !(i_cb_ll && (cb_ll_count_r == 3'd4));
+  assign fix_pass = !uncorr_r[i_fix_slot] && (fix_delta == slot_crc_r[i_fix_slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r        <= '0;
+      head_r        <= '0;
+      complete_r    <= '0;
+      status_r      <= '0;
+      termed_r      <= '0;
+      cb_ll_count_r <= '0;
+    end else begin
+      if (raw_last) begin
+        tail_r <= tail_r + 1'b1;
+        complete_r[tail_r] <= 1'b1;
+        status_r[tail_r] <= 1'b0;
+        termed_r[tail_r] <= 1'b0;
+      end
+      if (st_valid) status_r[i_st_slot] <= 1'b1;
+      if (fix_valid) termed_r[i_fix_slot] <= 1'b1;
+      if (cb_valid) begin
+        head_r <= head_r + 1'b1;
+        complete_r[head_r] <= 1'b0;
+        if (i_cb_ll) cb_ll_count_r <= cb_ll_count_r + 1'b1;
+      end
+    end
+    if (raw_last) begin
+      slot_meta_r[tail_r] <= meta_r;
+      slot_crc_r[tail_r]  <= crc_diff;
+    end
+    if (st_valid) begin
+      touched_r[i_st_slot] <= i_st_touched;
+      uncorr_r[i_st_slot]  <= i_st_uncorr;
+    end
+    if (fix_valid) pass_r[i_fix_slot] <= fix_pass;
+    if (cb_valid) cb_tag_r[head_r] <= i_cb_tag;
+  end
+
+  always_comb begin
+    status = '0;
+    status.slot = i_st_slot;
+    status.fec = FEC_P16;
+    status.uncorrectable = i_st_uncorr;
+    status.beat0_touched = i_st_touched;
+    status.ll = slot_meta_r[i_st_slot];
+    cb_hdr = '0;
+    cb_hdr.ftype = FT_PAYLOAD;
+    cb_hdr.ll = i_cb_ll;
+    cb_desc = '0;
+    cb_desc.tag = i_cb_tag;
+    cb_beat = '0;
+    cb_beat[31:0] = cb_hdr;
+    cb_beat[63:32] = cb_desc;
+  end
+
+  // JOINER
+  logic [SLOTS-1:0] slot_known;
+  kd_fec_e [SLOTS-1:0] slot_fec;
+  logic [SLOTS-1:0][7:0] slot_flit_num;
+  logic [SLOTS-1:0] slot_done;
+  logic [SLOTS-1:0] slot_pass;
+  logic [LL_TAG_W-1:0] vd_tag;
+  kd_llv_reason_e vd_reason;
+  logic [LL_IDX_W-1:0] fc_index;
+  logic [LL_TAG_W-1:0] fc_tag;
+  logic [LL_LEN_W-1:0] fc_len;
+  logic [LL_W-1:0] fc_data;
+  logic evt_crc_fail;
+  logic evt_uncorr;
+  logic [4:0] evt_corr_symbols;
+  logic evt_ll_poison;
+  logic idle;
+
+  kd_ll_join dut (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_abort           (i_abort),
+      .i_raw_valid       (i_raw_go),
+      .i_raw_idx         (raw_idx_r),
+      .i_crc_valid       (crc_valid_r),
+      .i_crc_calc        (crc_diff_r),
+      .i_crc_rcvd        (32'h0),
+      .i_status_valid    (st_valid),
+      .i_status          (status),
+      .i_fix_valid       (fix_valid),
+      .i_fix_delta       (fix_delta),
+      .i_fix_slot        (i_fix_slot),
+      .i_beat_valid      (cb_valid),
+      .i_beat            (cb_beat),
+      .i_beat_idx        (BEAT_IDX_W'(0)),
+      .i_beat_slot       (head_r),
+      .o_slot_known      (slot_known),
+      .o_slot_fec        (slot_fec),
+      .o_slot_flit_num   (slot_flit_num),
+      .o_slot_done       (slot_done),
+      .o_slot_pass       (slot_pass),
+      .o_vd_valid        (o_vd_valid),
+      .o_vd_index        (o_vd_index),
+      .o_vd_tag          (vd_tag),
+      .o_vd_reason       (vd_reason),
+      .o_fc_valid        (o_fc_valid),
+      .i_fc_ready        (i_fc_ready),
+      .o_fc_hidden       (o_fc_hidden),
+      .o_fc_index        (fc_index),
+      .o_fc_tag          (fc_tag),
+      .o_fc_len          (fc_len),
+      .o_fc_data         (fc_data),
+      .o_evt_crc_fail    (evt_crc_fail),
+      .o_evt_uncorr      (evt_uncorr),
+      .o_evt_corr_symbols(evt_corr_symbols),
+      .o_evt_ll_poison   (evt_ll_poison),
+      .o_idle            (idle)
+  );
+
+  // FINAL COPY MODEL
+  // A flit owes a final copy when its corrected header has LL, its CRC passed and a correction
+  // touched beat 0. Final copies leave in slot order, so the copy taken is the first one owed.
+  // It is hidden when no speculative copy was emitted for the flit.
+  logic [SLOTS-1:0] cb_ll_r;
+  logic [SLOTS-1:0] fc_owed_r;
+  logic [3:0][RX_SLOT_W-1:0] fc_order_r;
+  logic fc_taken;
+  logic fc_any_owed;
+  logic [RX_SLOT_W-1:0] fc_slot;
+  logic joined_emitted;
+  logic cb_owes;
+
+  assign fc_taken = o_fc_valid && i_fc_ready;
+  assign joined_emitted = fix_valid && slot_meta_r[i_fix_slot].emitted;
+  assign cb_owes = i_cb_ll && touched_r[head_r] &&
+      (termed_r[head_r] ? pass_r[head_r] : (fix_valid && (i_fix_slot == head_r) && fix_pass));
+
+  always_comb begin
+    fc_any_owed = 1'b0;
+    fc_slot = '0;
+    for (int k = 3; k >= 0; k--) begin
+      if ((3'(k) < cb_ll_count_r) && fc_owed_r[fc_order_r[k]]) begin
+        fc_any_owed = 1'b1;
+        fc_slot = fc_order_r[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_owed_r <= '0;
+    end else begin
+      if (cb_valid) fc_owed_r[head_r] <= cb_owes;
+      if (fix_valid && cb_ll_r[i_fix_slot] && !complete_r[i_fix_slot] && fix_pass &&
+          touched_r[i_fix_slot]) begin
+        fc_owed_r[i_fix_slot] <= 1'b1;
+      end
+      if (fc_taken) fc_owed_r[fc_slot] <= 1'b0;
+    end
+    if (cb_valid) cb_ll_r[head_r] <= i_cb_ll;
+    if (cb_valid && i_cb_ll) fc_order_r[cb_ll_count_r[1:0]] <= head_r;
+  end
+
+  // Proof properties are written once in the one-expression form for the solver and once as
+  // concurrent assertions for the simulation twin.
+`ifdef FORMAL
+  // FORMAL FORM (one expression per property)
+  logic first_r = 1'b1;
+  logic cut_seen_r = 1'b0;
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    if (cut) cut_seen_r <= 1'b1;
+  end
+
+  u_first_reset :
+  assume property (@(posedge i_clk) !first_r || !i_rst_n);
+
+  // A verdict only for a copy that is owed one: emitted, not cut, none given yet
+  a_verdict_owed :
+  assert property (@(posedge i_clk) !i_rst_n || !o_vd_valid || owed_r[o_vd_index]);
+  a_verdict_tag :
+  assert property (@(posedge i_clk) !i_rst_n || !o_vd_valid || (vd_tag == tag_r[o_vd_index]));
+  // Every joined flit with an emitted copy gives that copy its verdict, and no other flit gives one
+  a_verdict_at_join :
+  assert property (@(posedge i_clk) !i_rst_n || !joined_emitted ||
+                   (o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index)));
+  a_verdict_only_at_join :
+  assert property (@(posedge i_clk) !i_rst_n || !o_vd_valid || joined_emitted);
+  // One final copy per flit that owes one, hidden exactly when no copy was emitted
+  a_final_owed :
+  assert property (@(posedge i_clk) !i_rst_n || !fc_taken || fc_any_owed);
+  a_final_hidden :
+  assert property (@(posedge i_clk) !i_rst_n || !fc_taken ||
+                   (o_fc_hidden == !slot_meta_r[fc_slot].emitted));
+  a_final_tag :
+  assert property (@(posedge i_clk) !i_rst_n || !fc_taken || (fc_tag == cb_tag_r[fc_slot]));
+
+  c_verdict_after_cut :
+  cover property (@(posedge i_clk) i_rst_n && o_vd_valid && cut_seen_r);
+  c_abort_with_last_beat :
+  cover property (@(posedge i_clk) i_rst_n && i_abort && raw_last && copy_open_r);
+  c_cut :
+  cover property (@(posedge i_clk) i_rst_n && cut);
+  c_hidden_final :
+  cover property (@(posedge i_clk) i_rst_n && fc_taken && o_fc_hidden);
+`else
+  // CONCURRENT FORM (simulation)
+  a_verdict_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd_valid |-> owed_r[o_vd_index]);
+  a_verdict_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd_valid |-> vd_tag == tag_r[o_vd_index]);
+  a_verdict_at_join :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   joined_emitted |-> o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index));
+  a_verdict_only_at_join :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd_valid |-> joined_emitted);
+  a_final_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_taken |-> fc_any_owed);
+  a_final_hidden :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fc_taken |-> o_fc_hidden == !slot_meta_r[fc_slot].emitted);
+  a_final_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_taken |-> fc_tag == cb_tag_r[fc_slot]);
+`endif
+
+endmodule
