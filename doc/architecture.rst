@@ -99,6 +99,10 @@ Receive path
    order.
 4. ``kd_link_rx`` computes the raw CRC at line rate and adds a correction term that is linear in the error
    values, taken from a constant table by position, so the CRC verdict does not wait for corrected beats.
+   ``kd_crc_fix`` has eight table look-ups, shared in time. A status with at most four errors per codeword
+   takes one pass and its term two cycles. A heavier status takes a second pass in a later free cycle, and
+   single-pass statuses go ahead of it, so the fast path keeps its two cycles. The decoder holds the beats
+   of such a flit two more cycles, so that its term is in before the unpacker needs the flit's verdict.
 5. In flit order, a flit whose CRC passes gives its ack and credit update to the transmit side, and its bulk
    segments go to the class buffers if its sequence number is the expected one.
 6. LL verdicts leave per flit as soon as the flit's status and CRC term are known.
@@ -121,7 +125,7 @@ Latency budgets
      - 10 (specification): lanes 3, syndromes 1, fast path 4, CRC term and verdict 2
    * - same, any correctable pattern
      - 40 (specification); internal budget 28: lanes 3, syndromes 1, BM 8, Chien 2, Forney 3, CRC and
-       verdict 3, slack 8
+       verdict 3 (6 when the CRC term takes two passes), slack 8 (5)
    * - decoder throughput
      - one codeword every 2 cycles for every correctable pattern
    * - stream credit loop, ``PHY_DLY=32``, every codeword on the slow path

@@ -74,6 +74,12 @@ Proofs
      - smtbmc bitwuzla, k-induction depth 2
      - full proof at this size
 
+   * - ``ll_join``
+     - ``kd_ll_join``, 16 slots, at most four corrected LL headers between resets
+     - ``bmc``, ``cover``
+     - smtbmc yices, depth 13
+     - bounded: no failure in the first 12 cycles
+
 Cover tasks reach each listed cover point (depth 2 to 16), so that no proof holds only because its
 assumptions exclude every run.
 
@@ -223,6 +229,40 @@ and a line started only against credit for the buffer's 4 lines. Fragments of ot
 Left out: the write-queue bound. With credit for 4 lines the write queue never holds more than 4, so the
 four-lines-per-flit rule that keeps its backlog at five for 128 lines is not exercised here.
 
+LL joiner
+~~~~~~~~~
+
+The harness models the raw beat stream, the LL port and the decoder from the rules of ``interface.rst`` and
+``link.rst``, not from the joiner. Raw beats come in order, and after an abort the next flit starts at beat
+0. The LL port emits a copy on a raw beat 0 with the LL bit unless the abort comes with it, and an abort
+before the flit's last beat cuts the copy, which the LL port answers itself. The decoder keeps a beat that
+comes with the abort only when it completes its flit, gives complete flits consecutive slots, and gives each
+one status, one CRC term and one corrected beat 0, in any order between flits but in that order within one.
+Statuses and terms name free slots; the harness takes only those the decoder could give. The raw CRC follows
+one cycle after the last beat. The CRC words and the correction term stand on one bit each, because the
+joiner compares them whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``a_verdict_owed``, ``a_verdict_tag``
+     - a verdict names a copy that was emitted, was not cut and has had no verdict, with its tag
+   * - ``a_verdict_at_join``, ``a_verdict_only_at_join``
+     - a joined flit with an emitted copy gives that copy its verdict in the cycle of the join, and no
+       other event gives one
+   * - ``a_final_owed``, ``a_final_hidden``, ``a_final_tag``
+     - a final copy leaves only for a flit whose corrected header has LL, whose CRC passed and whose beat 0
+       was corrected, once, with the corrected tag, and hidden exactly when no copy was emitted for the flit
+
+Together they give one verdict per emitted copy that is not cut, none for a cut copy, and one final copy per
+hidden message. The proof is bounded: 13 steps cover about three flits, with cuts, an abort on a last beat
+and verdicts out of flit order. Each step beyond 12 took several minutes more than the one before, so
+depth 16 did not finish within the task's 30-minute limit. That every flit is joined in the end is the decoder's and the term unit's
+job, checked by their testbenches, so it is not proved here. Left out: slot reuse after 16 flits, and the
+event outputs.
+
 Run times
 ---------
 
@@ -289,3 +329,6 @@ was never reached.
    * - ``formal_rx_msgbuf``
      - 40 runs of packer-like fragments under credit, with link-ups; every word and message bound of every
        line is checked
+   * - ``formal_ll_join``
+     - 1,500 runs of 60 cycles from reset with random beats, aborts, statuses, terms and corrected beats;
+       cut copies, aborts on a last beat and hidden final copies must occur

@@ -473,6 +473,10 @@ of the copies.
      - one poison (reason 1) with a new index, and no speculative copy
      - the corrected copy with that index, ``o_llo_final`` set
 
+A flit is cut when a retrain or link-down aborts the link before its last beat is at the receive pins. A
+last beat that arrives in the cycle of the abort completes its flit, and the copy of that flit gets its
+verdict from the checks like any other.
+
 Final copies need no verdict. Speculative copies have priority on the output, and a final copy waits for a
 free pair of cycles. The latency limits are the specification's: at most 14 cycles from the input
 handshake to the peer's first output beat at x16, channel delay excluded, and a verdict at most 10 cycles

@@ -228,6 +228,34 @@ when a sideband request runs out of retries. The controller pulses ``abort``, ra
 holds it for a 64-cycle drain. It then waits 256 cycles and, if ``CTRL.LINK_EN`` is still set, starts a new
 bring-up.
 
+LL copies at an abort
+~~~~~~~~~~~~~~~~~~~~~
+
+At an abort (retrain or link-down) ``kd_ll_port`` gives the copy of a flit that is still open, its last beat
+not yet taken, an aborted verdict at once, and the receive path gives that copy none. The decoder and the
+joiner drop the open flit. A last beat that comes with the abort completes its flit: both keep it, and the
+joiner gives its copy a verdict later, as for any flit.
+
+After the abort the receive path drains. The decoder and the link receiver each raise ``o_idle`` when they
+hold no flit and have no LL verdict, status or final copy still to issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - low from
+     - high again
+   * - ``kd_rs_dec.o_idle``
+     - the cycle after an accepted beat 0
+     - the cycle after the last corrected beat and the status of every flit held have left
+   * - ``kd_link_rx.o_idle``
+     - the cycle after a raw beat 0 that is taken
+     - the cycle after the flit's CRC term has been joined, its verdict given and its final copy taken
+
+At a link-down, once both are high after the lanes have stopped, no verdict can come from the receive path
+for a copy already emitted. ``kd_ll_port`` then gives every copy still pending an aborted verdict. The
+adapter feeds it the AND of the two signals (``rx_drained``).
+
 Link states
 -----------
 

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 13
 cover: mode cover
-cover: depth 16
+cover: depth 13
 timeout 1800
 
 [engines]
