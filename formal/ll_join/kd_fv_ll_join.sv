@@ -5,30 +5,30 @@ module kd_fv_ll_join
     localparam int unsigned SLOTS   = 1 << RX_SLOT_W,
     localparam int unsigned INDEXES = 1 << LL_IDX_W
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
     // raw flits and the abort
-    input logic                 i_abort,
-    input logic                 i_raw_go,
-    input logic                 i_raw_ll,    // raw beat 0 qualifies for a speculative copy
-    input logic [ LL_TAG_W-1:0] i_raw_tag,
-    input logic                 i_crc_bad,   // raw CRC differs in bit 0
+    input  logic                 i_abort,
+    input  logic                 i_raw_go,
+    input  logic                 i_raw_ll,      // raw beat 0 qualifies for a speculative copy
+    input  logic [ LL_TAG_W-1:0] i_raw_tag,
+    input  logic                 i_crc_bad,     // raw CRC differs in bit 0
     // decoder: statuses, terms and corrected beat 0, each taken only where the decoder could give it
-    input logic                 i_st_go,
-    input logic [RX_SLOT_W-1:0] i_st_slot,
-    input logic                 i_st_uncorr,
-    input logic                 i_st_touched,
-    input logic                 i_fix_go,
-    input logic [RX_SLOT_W-1:0] i_fix_slot,
-    input logic                 i_fix_flip,  // correction term flips bit 0
-    input logic                 i_cb_go,
-    input logic                 i_cb_ll,     // corrected header has LL
-    input logic [ LL_TAG_W-1:0] i_cb_tag,
-    input logic                 i_fc_ready,
-    output logic                o_vd_valid,
+    input  logic                 i_st_go,
+    input  logic [RX_SLOT_W-1:0] i_st_slot,
+    input  logic                 i_st_uncorr,
+    input  logic                 i_st_touched,
+    input  logic                 i_fix_go,
+    input  logic [RX_SLOT_W-1:0] i_fix_slot,
+    input  logic                 i_fix_flip,    // correction term flips bit 0
+    input  logic                 i_cb_go,
+    input  logic                 i_cb_ll,       // corrected header has LL
+    input  logic [ LL_TAG_W-1:0] i_cb_tag,
+    input  logic                 i_fc_ready,
+    output logic                 o_vd_valid,
     output logic [ LL_IDX_W-1:0] o_vd_index,
-    output logic                o_fc_valid,
-    output logic                o_fc_hidden
+    output logic                 o_fc_valid,
+    output logic                 o_fc_hidden
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);

@@ -261,32 +261,16 @@ module kd_rs_chien
     return res;
   endfunction
 
-  // Forney factor alpha^(-(2t+1) p) for position p = 64 half + q, one table per mode and half
-  function automatic logic [3:0][RS_HALF-1:0][7:0] factor_table();
-    logic [3:0][RS_HALF-1:0][7:0] table_v;
-    for (int unsigned m = 0; m < 4; m++) begin
-      for (int unsigned q = 0; q < RS_HALF; q++) begin
-        table_v[m][q] = gf_apow(255 * 17 - ((((m >= 2) ? 17 : 9) * ((m % 2) * RS_HALF + q)) % 255));
-      end
-    end
-    return table_v;
-  endfunction
-
-  localparam logic [3:0][RS_HALF-1:0][7:0] FACTOR = factor_table();
-
-  // The mode and half pick a constant per position, so no arithmetic on them is left in logic
+  // Forney factor alpha^(-(2t+1) p) for position p = 64 half + q
   function automatic gf_t pick_factor(logic [RS_HALF-1:0] sel, logic t8, logic half);
     gf_t res;
-    res = '0;
+    int unsigned mult;
+    int unsigned base;
+    res  = '0;
+    mult = t8 ? 17 : 9;
+    base = half ? RS_HALF : 0;
     for (int unsigned q = 0; q < RS_HALF; q++) begin
-      if (sel[q]) begin
-        unique case ({t8, half})
-          2'b00:   res = res | FACTOR[0][q];
-          2'b01:   res = res | FACTOR[1][q];
-          2'b10:   res = res | FACTOR[2][q];
-          default: res = res | FACTOR[3][q];
-        endcase
-      end
+      if (sel[q]) res = res | gf_apow(255 * 17 - ((mult * (base + q)) % 255));
     end
     return res;
   endfunction
