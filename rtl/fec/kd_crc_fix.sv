@@ -107,7 +107,9 @@ module kd_crc_fix
   logic [GROUPS-1:0] serve_mask;
   logic [GROUP_W-1:0] serve_group;
   logic [GROUPS-1:0] serve_left;
-  job_t serve_job;
+  // verilator lint_off UNUSEDSIGNAL
+  job_t serve_job;  // its group mask is read before the select, as serve_left
+  // verilator lint_on UNUSEDSIGNAL
   operand_t [LOOKUPS-1:0] serve_operand;
 
   assign head_left   = head_job.need & ~head_done_r;
