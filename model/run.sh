@@ -11,7 +11,10 @@ mkdir -p "$BUILD" || exit 1
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
-    echo "MODEL FAILED: $tool not found"
+    case $tool in
+      rumur) echo "MODEL FAILED: rumur not found (Debian package rumur: apt-get install rumur)" ;;
+      *) echo "MODEL FAILED: $tool not found" ;;
+    esac
     exit 1
   fi
 done
@@ -97,6 +100,8 @@ check() {
 check retry_link retry_link.m pass
 check mode_switch mode_switch.m pass
 check replay_ll replay_ll.m pass
+check retry_pipe retry_pipe.m pass
+check mode_retrain mode_retrain.m pass
 
 # BROKEN COPIES
 check retry_link_stale_pointer retry_link.m "replay pointer outside the unacked range" \
@@ -122,6 +127,18 @@ check replay_ll_ready_ignores_slot replay_ll.m "held LL message has a slot" \
   -e 's/^  return !ll_held & !reserved;/  return !ll_held;/'
 check replay_ll_no_reservation replay_ll.m "replay stopped by LL traffic" \
   -e 's/^  reserved := true;/  reserved := false;/'
+check retry_pipe_stale_pointer retry_pipe.m "replay pointer names an unacked flit" \
+  -e 's/^    elsif replaying_r & replaying_nxt & offset >= ptr_pos then/    elsif false then/'
+check retry_pipe_abort_ignores_ack retry_pipe.m "replay pointer names an unacked flit" \
+  -e '/^  if abort then/,/^  end;/s/^    if ack_good then/    if false then/'
+check retry_pipe_free_on_ack retry_pipe.m "replay reads a freed or unwritten beat" \
+  -e '/^    if slot_on_r & cur_kind = REPLAY & cur_seq % WINDOW = e then keep := true; end;/d'
+check mode_retrain_leader_bit mode_retrain.m \
+  "flit packed for the larger space sent in the smaller mode" \
+  -e 's/^  any_busy := busy(0) | busy(1);/  any_busy := busy(LEADER);/'
+check mode_retrain_tx_bit mode_retrain.m \
+  "flit packed for the larger space sent in the smaller mode" \
+  -e 's/^  return agreed\[e\] & !(tx\[e\].done & rx\[e\].mode = new_mode);/  return agreed[e] \& !tx[e].done;/'
 
 for name in $SELECT; do
   case " $ran " in
