@@ -63,6 +63,11 @@ Proofs
      - ``prove``, ``cover``
      - smtbmc yices, k-induction depth 6
      - full proof
+   * - ``retry_timer``
+     - ``kd_retry``, full size (16-bit timer, 8-bit limit)
+     - ``prove``, ``cover``
+     - smtbmc yices, k-induction depth 4
+     - full proof
    * - ``tx_msgq``
      - ``kd_tx_msgq``, 4 lines
      - ``window``, ``messages``, ``order``, ``cover``
@@ -159,10 +164,43 @@ the ports in that cycle.
      - a replay resends in order, skips only flits that an ack has passed, ends only after the newest flit
        or when all are acked, and no replay starts without a NAK, timeout or retrain
 
-Left out: the replay timer count (that a timeout comes exactly after ``REPLAY_TIMEOUT`` quiet cycles) and the
-retrain request after ``REPLAY_LIMIT`` replays, and the replay data RAM, whose inputs are tied off. A full
+Left out: the replay timer count and the retrain request, which the next proof covers, and the replay data
+RAM, whose inputs are tied off. A full
 window and the sequence wrap take more than 64 and 1,024 cycles, beyond a cover task, so the testbench
 counts them instead.
+
+Replay timer and retrain request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The environment is that of the retry proof, with ``i_replay_timeout`` and ``i_replay_limit`` free in every
+cycle. The harness counts quiet cycles: the count restarts in a cycle in which the ack advances, a replay
+starts, no flit is unacked, ``i_tx_en`` is low, or ``i_abort`` or ``i_init`` is high, and otherwise grows
+by one up to 65,535. A timeout is due in a cycle in which flits are unacked, ``i_tx_en`` is high, the ack
+does not advance and the count has reached ``REPLAY_TIMEOUT``. A second count holds the replay starts
+since the ack last advanced or since the last retrain request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``a_timeout_from_oldest``
+     - a due timeout starts a replay from the flit after ``last_acked`` in the next cycle, also while a
+       replay runs
+   * - ``a_replay_only_when_due``
+     - ``o_evt_replay`` pulses only after a due timeout or a valid NAK that does not ack everything
+   * - ``a_retrain_after_limit``
+     - ``o_retrain_req`` pulses exactly after the replay start that brings the count to ``REPLAY_LIMIT``
+       without the ack advancing in that cycle, and the count then starts again
+   * - ``a_inv_timer``, ``a_inv_stalls``, ``a_inv_header``, ``a_inv_window``
+     - induction invariants: the unit's timer and replay count equal the two counts, its header registers
+       equal the harness copies, and the window never exceeds 64
+
+The spec model fixes three points the specification leaves open, all as the unit does them: a replay
+start (NAK or timeout) restarts the timer, the timer stands still at zero while ``i_tx_en`` is low, and
+``REPLAY_LIMIT`` values 0 and 1 both request a retrain at every replay. A NAK whose ack advances starts a
+replay without counting toward the limit. Cover points reach a timeout during a replay, a timeout after
+an ack has advanced, a retrain request after two timeouts and one after a NAK.
 
 Transmit class queue
 ~~~~~~~~~~~~~~~~~~~~
@@ -240,6 +278,8 @@ one proof running side by side.
      - 1, 1
    * - retry ``prove``, ``cover``
      - 7, 4
+   * - retry_timer ``prove``, ``cover``
+     - 3, 3
    * - tx_msgq ``window``, ``messages``, ``order``, ``cover``
      - 62, 72, 76, 13
    * - rx_msgbuf ``control``, ``order``, ``cover``
@@ -261,8 +301,10 @@ run.
 
 We applied one-line faults to copies of the units and saw each proof fail: the FIFO count that never
 decrements, a 6-bit ack expansion, a NAK replay from its own ack, ``<`` in place of ``<=`` in the ack check,
-a window word taken one position off and a lost message end in ``kd_tx_msgq``, and a write queue that waits
-for a second line and a wrong byte count in a wrapped line in ``kd_rx_msgbuf``.
+a window word taken one position off and a lost message end in ``kd_tx_msgq``, a write queue that waits
+for a second line and a wrong byte count in a wrapped line in ``kd_rx_msgbuf``, and in ``kd_retry`` a timer
+compare of ``>`` in place of ``>=``, a retrain one replay late, and a timer that a replay start does not
+restart. The three ``kd_retry`` faults end in a failed induction step (UNKNOWN), which fails the run.
 
 Simulation
 ----------
@@ -284,6 +326,10 @@ was never reached.
    * - ``formal_retry``
      - 150,000 cycles of packer slots and peer headers with flowing, starved and NAK phases, stray fields,
        retrains and link-ups; a full window across the wrap and a NAK of its oldest flit must occur
+   * - ``formal_retry_timer``
+     - 100,000 cycles with timeouts of 0 to 40 cycles, limits of 0 to 6 and register writes while the timer
+       runs; a timeout during a replay, one at timeout 0, a stopped timer, and retrain requests after a
+       timeout and after a NAK must occur
    * - ``formal_tx_msgq``
      - 60 runs of random messages and takes; every taken word is checked against its label
    * - ``formal_rx_msgbuf``

@@ -3,7 +3,7 @@ Protocol models
 
 The link-layer rules for acks, NAKs, go-back-N replay, the replay timer and the
 mode-switch countdown are model-checked with rumur, a Murphi model checker.
-Three small models sit in ``model/``. Each runs at the smallest size at which
+Five small models sit in ``model/``. Each runs at the smallest size at which
 the interesting requests collide, and each is checked for safety (assertions and
 invariants), for progress (a rumur ``liveness`` property) and for coverage
 (rumur ``cover`` properties, where a cover that is never hit counts as an error).
@@ -24,7 +24,9 @@ Sizes
 
 The models keep the structure of the design and shrink its numbers. The window
 is ``W`` flits, the ack field resolves ``2W`` values and the sequence space is
-larger than the ack field, as in the design.
+larger than the ack field, as in the design. The table gives the sizes of the
+first two models. The pipeline model and the two-direction switch model give
+theirs in their own sections.
 
 .. list-table::
    :header-rows: 1
@@ -160,23 +162,110 @@ stored flit waits behind more than one inserted flit, and that the replay
 finishes (liveness). Under an LL message in every slot a replay of flits with
 bulk in words 1 to 15 runs at one stored flit per two slots.
 
-Retry pipeline
---------------
+Retry pipeline model
+--------------------
 
-The retry controller's pipeline is not modeled. The architecture does not yet
-fix which stage reads ``last_acked``, the replay pointer and the buffer and
-which stage writes them back, so no cycle model can be written from it. Once
-the pipeline is fixed, a cycle model should cover an ack and a replay read in
-the same cycle (the pointer rule below), a NAK that arrives after the next
-replay entry has been read, a timeout and a NAK in the same cycle, and an ack
-that frees the entry being read.
+``model/retry_pipe.m`` follows the transmit side of A cycle by cycle at x16, as
+``kd_retry`` and ``kd_flit_packer`` register it. Every clock step is one rule
+that updates all registers together.
+
+- The retry controller has its header registers (ack, NAK, valid), which the
+  controller acts on one cycle after a header arrives, ``newest``,
+  ``last_acked``, the replay flag and pointer, the timer and the replay count.
+  The replay buffer has ``W`` entries of four beats. Each beat holds the
+  sequence number of the flit that wrote it.
+- The packer decides a flit at the start of every slot from the registered
+  replay flag, pointer, hold and next sequence number. It reads beat ``b`` of a
+  replayed flit in cycle ``b`` of the slot, and passes every beat through the
+  assembly and output stages. Beats of a new payload flit are written to the
+  buffer from the output stage, two cycles after they are planned.
+- The stalls and bypasses are those of the specification only: one flit per
+  slot, new flits held during a replay and with a full window, and an LL flit
+  inserted ahead of a stored flit, after which the next slot is reserved for
+  the stored flit. A replay slot can go to such an inserted flit at any slot
+  that is not reserved. A slot without a replay can carry an idle flit instead
+  of a new one.
+- A retrain is an ``abort`` cycle. It cuts the flits in the pipeline, still
+  stores a cut payload flit whole, and lowers ``tx_en`` until the pipeline has
+  drained. It follows a retrain request at any later cycle, and one retrain for
+  another cause can happen at any time.
+- B and the two channels are not cycle models. Payload flits and B's headers
+  travel in order with any delay and can be lost, and B can also fail an idle
+  or inserted flit from A at any time. A cycle in which a payload flit would
+  enter a full channel waits, which stands for a channel that delivers sooner.
+
+The model checks the following.
+
+- Ownership: a replay decision names an unacked flit, a store never overwrites
+  a beat of an unacked flit, and the replay pointer always names an unacked
+  flit.
+- Data: every beat read for a replay holds that flit, and no read meets a
+  store on one buffer address in one cycle. An entry whose flit is acked is
+  undefined from then on unless the current slot is still reading it, so a read
+  of a freed beat fails.
+- Order: B delivers in sequence, sees a flit beyond a gap only inside an open
+  error episode and less than ``W`` ahead, and never runs ahead of A. Without
+  CRC escapes no ack is outside the valid range.
+- Deadlock and progress: deadlock detection is on, and from every state all
+  payload flits can still be delivered and acked (liveness).
+- Covers: a replay of the newest flit in the slot right after its own, so its
+  last beats are stored while the replay reads the first ones; an ack that
+  frees the entry being read; a timeout in the cycle of a replay decision; and a
+  full window across the sequence wrap.
+
+The sizes are a window of 2, an ack field of 4 values, a sequence space of 8,
+three payload flits, two flits and two headers in flight, a timeout of 3 cycles
+and a replay limit of 2. The sequence wraps from 7 to 0 at the first flit after
+link-up, so three flits cover a full window across the wrap.
+
+Retrain during a switch in both directions
+------------------------------------------
+
+``model/mode_retrain.m`` has both adapters, each with a transmitter (replay,
+drain and countdown) and a receiver. Acks ride the headers of the flits going
+the other way, so a flit decoded in the wrong mode loses its ack as well.
+
+- The sideband agreement is staggered as in ``kd_train_switch``. The adapter
+  that accepts the request agrees first, and the requester agrees when the
+  acknowledge arrives, or learns the switch from the retrain exchange.
+- Each adapter reports its switch unfinished from its agreement until its
+  transmitter has sent the last old-mode slot and its receiver runs in the new
+  mode.
+- A retrain can start at any time and follows the rule of ``link.rst``. While
+  either adapter reports an unfinished switch, both directions come up in the
+  mode with the larger slot space. When that is the old mode both transmitters
+  rerun the switch, and until the rerun request reaches the packer a
+  transmitter still packs new flits for the full old space. Otherwise the
+  switch counts as done in both directions. With no switch unfinished the link
+  comes up in the mode that the leader last agreed.
+
+The model checks that no flit packed for the larger space is sent in the
+smaller mode, that both ends of a direction change mode at the same flit after
+a good control flit, that control flits agree on the switch slot, that each
+direction delivers in order, and that from every state all payload can still be
+delivered and both adapters can finish the switch (liveness). Covers: a
+direction that has switched while the other still drains a large flit, an
+acceptor that has finished its countdown before the requester agreed, and a
+rerun after a retrain.
+
+To keep the state count in bounds the model is smaller than the one-direction
+model: a window of 1, one payload flit each way, two flits in flight each way,
+two control flits with the switch two slots after the first, idle flits only
+into an empty channel, and a replay timer that fires only when nothing is in
+flight. The ack carries the whole sequence number. The countdown with corrupted
+slots, the replay limit and NAKs during a replay stay with ``mode_switch.m``.
 
 Results
 -------
 
-Rumur 2025.02.02 and gcc 12.4, two threads. State counts of the broken copies
-vary between runs because the search is parallel, and run times depend on the
-load of the machine. A full run took 10 to 12 minutes.
+Rumur 2025.02.02 and gcc 12.4, two threads, run by ``make model``. State counts
+of the broken copies vary between runs because the search is parallel, and run
+times depend on the load of the machine. A full run of the first three models
+took 10 to 12 minutes. The figures of ``retry_pipe`` and ``mode_retrain`` were
+taken on an 8-core machine at a load average of about 30, where ``retry_link``
+took 211 s in one run and ran past the 300-second limit in another, and
+``mode_switch`` ran past it as well. At that load ``make model`` fails on the
+time limit.
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +286,14 @@ load of the machine. A full run took 10 to 12 minutes.
      - no error, liveness and cover hold
      - 43
      - 0 s
+   * - ``retry_pipe``
+     - no error, liveness and covers hold
+     - 583,020
+     - 89 to 133 s
+   * - ``mode_retrain``
+     - no error, liveness and covers hold
+     - 1,390,432
+     - 140 s
 
 Each broken copy is the model edited by one ``sed`` expression in
 ``model/run.sh``. All are caught.
@@ -248,6 +345,26 @@ Each broken copy is the model edited by one ``sed`` expression in
      - no slot reserved after an inserted flit
      - replay stopped by LL traffic
      - 27
+   * - ``retry_pipe_stale_pointer``
+     - an ack leaves the replay pointer alone
+     - replay pointer names an unacked flit
+     - 504 to 1,269
+   * - ``retry_pipe_abort_ignores_ack``
+     - a retrain resumes after the old ``last_acked``
+     - replay pointer names an unacked flit
+     - 511 to 1,549
+   * - ``retry_pipe_free_on_ack``
+     - an entry is freed at its ack while a slot still reads it
+     - replay reads a freed or unwritten beat
+     - 933 to 1,689
+   * - ``mode_retrain_leader_bit``
+     - the retrain mode follows the leader's state only
+     - flit packed for the larger space sent in the smaller mode
+     - 20,108 to 24,033
+   * - ``mode_retrain_tx_bit``
+     - an adapter reports only its transmitter's progress
+     - flit packed for the larger space sent in the smaller mode
+     - 4,222 to 9,535
 
 Rules the models fix
 --------------------
@@ -275,13 +392,23 @@ receive unpacker and the link trainer must follow.
 - Every flit slot counts down at the receiver, whether the flit passes its CRC
   or not. A control flit with slots left ``n`` means ``n - 1`` more flits in the
   old mode, and later control flits must give the same switch slot.
-- The switch is in progress for a transmitter from the agreement to its last
-  old-mode slot. A retrain in that time brings the link up in the mode with the
-  larger slot space and runs the switch again if that is the old mode. A retrain
-  after it comes up in the new mode. Because the two directions count down on
-  their own, the retrain parameter exchange must carry each transmitter's
-  progress, and the larger mode is used while either is still in progress. The
-  model has one direction, so this last point is derived, not checked.
+- An adapter's switch is unfinished from its own agreement until its
+  transmitter has sent the last old-mode slot and its receiver runs in the new
+  mode. While either adapter reports an unfinished switch, a retrain brings both
+  directions up in the mode with the larger slot space and both run the switch
+  again if that is the old mode. Otherwise the link comes up in the mode last
+  agreed. The receiver half of the bit is needed, not only cautious: the
+  acceptor of a switch can finish its countdown before the requester has heard
+  the acknowledge, and the requester may then still store flits packed for the
+  larger space. ``mode_retrain.m`` checks this rule in both directions.
+- A replay slot keeps reading its entry for four cycles after the decision,
+  also when an ack frees the entry in between. This is safe because new flits
+  wait until the replay has ended, so the next store to that entry comes at
+  least three cycles after the last read. The replay of the newest flit can
+  start in the slot after its own, and its beats are read two cycles after they
+  are stored.
+- A retrain in the cycle in which an ack takes effect resumes from the flit
+  after that ack. ``kd_retry`` does this.
 - The replay limit counts timeouts as well as NAK replays. After a lost NAK or
   the loss of all four control flits only timeouts fire.
 - During a replay, a stored flit with bulk in words 1 to 15 follows at most one
@@ -333,6 +460,32 @@ Findings
    * - Without a reserved slot, an LL message in every slot inserts an LL flit
        in every slot, and the stored flit never leaves.
      - At most one inserted flit ahead of each stored flit.
+   * - The retry pipeline at the RTL's timing shows no fault. A replay is
+       decided for flit 0 in the cycle in which the ack for flit 0 takes
+       effect, and the slot reads beats 1 to 3 of the freed entry. If a freed
+       entry could be written at once, those reads would return another flit
+       (broken copy, 13 steps). The replay of the newest flit reads beats two
+       cycles after they are stored (cover).
+     - The replay slot keeps its entry until its last beat is read. New flits
+       wait for the end of the replay, which gives this.
+   * - A retrain in the cycle in which an ack takes effect, if it resumed from
+       the old ``last_acked``, would point the replay at an acked flit and
+       replay with nothing unacked.
+     - The retrain resumes after the ack of the same cycle, as ``kd_retry``
+       does.
+   * - A accepts B's switch to less slot space and finishes its countdown
+       before B hears the acknowledge. B still stores a flit packed for the
+       larger space. If each adapter reported only its transmitter's progress,
+       neither would report an unfinished switch, a retrain would come up in
+       the new mode and B would replay that flit in it (7 steps).
+     - The receiver half of the switch-unfinished bit stays. A was still
+       receiving in the old mode, so it reports the switch unfinished.
+   * - B accepts the leader's switch to more slot space, finishes its countdown
+       and sends a flit packed for the new space. If the retrain used the
+       leader's state alone, the leader (not yet agreed) would bring the link
+       up in the old mode and B would replay that flit in it (8 steps).
+     - The pair of modes comes from whichever adapter reports an unfinished
+       switch.
 
 The liveness counterexamples printed by rumur run to 25 to 35 steps and are not
 the shortest. The failing cases above give their core, which the directed tests
@@ -395,6 +548,32 @@ Faults are injected by the lane model.
      - B stays in the old mode and new-mode flits fail. The replay limit
        triggers a retrain, the link comes up in the new mode and replays from
        the oldest unacked flit. No bulk is lost.
+   * - ``retry_ack_during_replay_read``
+     - Send one payload flit and hold its ack back until the replay timer has
+       expired. Deliver the ack so that it takes effect in the decision cycle
+       of the replayed flit, then in each of the three cycles after it.
+     - The replayed flit leaves whole with its stored data and is dropped at
+       the receiver as a duplicate. The RAM collision assertion stays quiet and
+       nothing is lost or duplicated.
+   * - ``retry_abort_with_ack``
+     - With flits unacked, force a retrain in the cycle after a header with a
+       new ack arrives, once with an ack that leaves flits unacked and once
+       with one that acks all.
+     - After the retrain the replay starts at the flit after that ack, or
+       does not start when all are acked.
+   * - ``mode_retrain_before_ack``
+     - Leave flits packed for 248 bytes unacked at B, let B request FEC off to
+       16 parity, corrupt the sideband acknowledge to B, let A finish its
+       countdown, and force a retrain before B's request is sent again.
+     - The link comes up with FEC off and both adapters run the switch again.
+       No flit packed for 248 bytes is sent at 16 parity and no bulk is lost.
+       Both directions end at 16 parity.
+   * - ``mode_retrain_follower_done``
+     - Let the leader request 16 parity to FEC off, corrupt the acknowledge to
+       the leader, let the follower finish its countdown and send flits packed
+       for 248 bytes, and force a retrain.
+     - The link comes up with FEC off and the switch counts as done. The
+       follower's stored flits are replayed at FEC off and no bulk is lost.
    * - ``ll_replay_inserted``
      - Replay flits that carried bulk in words 1 to 15 while LL messages are
        offered in every cycle.
@@ -405,20 +584,37 @@ Faults are injected by the lane model.
 What the models leave out
 -------------------------
 
-- Time. The replay timer fires at any point while flits are unacked, early ones
-  included, which covers every timer setting. Latencies of the verdict, the
-  header build and the NAK are not modeled, and neither is the condition that
-  the worst-case verdict on the first control flit precedes the switch.
+- Time, outside the pipeline model. The replay timer fires at any point while
+  flits are unacked, early ones included, which covers every timer setting.
+  Latencies of the verdict, the header build and the NAK are not modeled, and
+  neither is the condition that the worst-case verdict on the first control
+  flit precedes the switch. The pipeline model has cycles on A only, with
+  channels of any delay.
 - CRC escapes. Every corruption is caught, so a wrong but accepted header is
   not modeled.
 - Credits, segments, LL content and FEC. Retrain is instantaneous and loses all
   flits in flight.
-- The direction from B to A in the mode-switch model, the sideband messages
-  (the agreement is one atomic event), the leader tie-break, lane repair and a
-  second switch.
+- In the mode-switch models, the sideband messages (the agreement is one
+  event per adapter, and lost or repeated requests are left out), the leader
+  tie-break, a switch between modes of equal slot space (a width switch), lane
+  repair and a second switch. The two-direction model leaves out the replay
+  limit, because a retrain may start at any time, and it runs at the reduced
+  sizes given in its section.
+- In the pipeline model, x8 and mode switches (slots of 8 cycles read and store
+  every other cycle, which only widens the distance between a store and a
+  later read of the same beat), control flits (they take replay slots like
+  inserted flits), the tables of packed end and LL flag per entry (written in
+  the decision cycle of a new flit and read at the replay pointer), ``i_init``,
+  and the receive pipeline of B.
 - Fairness. The liveness property says that completion stays reachable from
   every state. It gives no bound on the number of replays.
 - Larger sizes. A first version of the retry model, with three flits in flight,
   ten payload flits from A, three from B and no merging of idle flits, passed
   about 40 million states without error and without finishing in ten minutes.
-  It was cut down to the sizes above.
+  It was cut down to the sizes above. The pipeline model with four payload
+  flits and a timeout of 5 cycles explored about 2.3 million states without
+  error, and its liveness search had not finished after five minutes. The two-direction model with two
+  payload flits each way, a window of 2 and three slots to the switch passed
+  2.8 million states without error with its queue still growing, and a version
+  with one payload flit and one flit in flight each way and a replay limit in
+  place of free retrains did the same.
