@@ -16,8 +16,9 @@ script fails when rumur or the compiler is missing, when a verifier reports an
 error or a deadlock, when a broken copy is not caught, and when a run exceeds
 300 seconds (``MODEL_TIME_LIMIT``). Verifiers use two threads
 (``MODEL_THREADS``). ``model/run.sh NAME ...`` runs single checks by name.
-A full run takes 10 to 12 minutes, most of it in the liveness search of the
-broken copies, so the target stays outside CI.
+The first three models and their broken copies take 10 to 12 minutes, most of
+it in the liveness search of the broken copies, and the two newer models add
+about four minutes, so the target stays outside CI.
 
 Sizes
 -----
@@ -185,6 +186,13 @@ that updates all registers together.
   the stored flit. A replay slot can go to such an inserted flit at any slot
   that is not reserved. A slot without a replay can carry an idle flit instead
   of a new one.
+- A request to switch to less slot space can come in any cycle. From then on
+  new flits are packed for the smaller space, and the transmitter waits until
+  the newest flit packed for the larger space is acked, as ``kd_flit_packer``
+  tracks it in ``sw_seq_r``. The countdown and the switch itself are one step
+  in the model, taken right after the wait, so any stored flit packed for the
+  larger space that is replayed later is sent in the smaller mode. A retrain
+  during the wait drops the request, and a new request can follow.
 - A retrain is an ``abort`` cycle. It cuts the flits in the pipeline, still
   stores a cut payload flit whole, and lowers ``tx_en`` until the pipeline has
   drained. It follows a retrain request at any later cycle, and one retrain for
@@ -203,6 +211,7 @@ The model checks the following.
   store on one buffer address in one cycle. An entry whose flit is acked is
   undefined from then on unless the current slot is still reading it, so a read
   of a freed beat fails.
+- Mode: no flit packed for the larger space is replayed after the switch.
 - Order: B delivers in sequence, sees a flit beyond a gap only inside an open
   error episode and less than ``W`` ahead, and never runs ahead of A. Without
   CRC escapes no ack is outside the valid range.
@@ -210,13 +219,14 @@ The model checks the following.
   payload flits can still be delivered and acked (liveness).
 - Covers: a replay of the newest flit in the slot right after its own, so its
   last beats are stored while the replay reads the first ones; an ack that
-  frees the entry being read; a timeout in the cycle of a replay decision; and a
-  full window across the sequence wrap.
+  frees the entry being read; a timeout in the cycle of a replay decision; a
+  switch request in the decision cycle of a new flit; and a full window across
+  the sequence wrap.
 
 The sizes are a window of 2, an ack field of 4 values, a sequence space of 8,
-three payload flits, two flits and two headers in flight, a timeout of 3 cycles
+two payload flits, two flits and two headers in flight, a timeout of 3 cycles
 and a replay limit of 2. The sequence wraps from 7 to 0 at the first flit after
-link-up, so three flits cover a full window across the wrap.
+link-up, so two flits give a full window across the wrap.
 
 Retrain during a switch in both directions
 ------------------------------------------
@@ -252,8 +262,9 @@ To keep the state count in bounds the model is smaller than the one-direction
 model: a window of 1, one payload flit each way, two flits in flight each way,
 two control flits with the switch two slots after the first, idle flits only
 into an empty channel, and a replay timer that fires only when nothing is in
-flight. The ack carries the whole sequence number. The countdown with corrupted
-slots, the replay limit and NAKs during a replay stay with ``mode_switch.m``.
+flight. The ack carries the whole sequence number. The replay limit is
+replaced by a retrain that can start at any time. The countdown at full length,
+four control flits over 24 slots scaled to 6, stays with ``mode_switch.m``.
 
 Results
 -------
@@ -262,10 +273,9 @@ Rumur 2025.02.02 and gcc 12.4, two threads, run by ``make model``. State counts
 of the broken copies vary between runs because the search is parallel, and run
 times depend on the load of the machine. A full run of the first three models
 took 10 to 12 minutes. The figures of ``retry_pipe`` and ``mode_retrain`` were
-taken on an 8-core machine at a load average of about 30, where ``retry_link``
-took 211 s in one run and ran past the 300-second limit in another, and
-``mode_switch`` ran past it as well. At that load ``make model`` fails on the
-time limit.
+taken on an 8-core machine at a load average of 30 to 39. At that load
+``retry_link`` took 211 s and 407 s and ``mode_switch`` 334 s with the same
+state counts as above, so ``make model`` fails on the 300-second limit there.
 
 .. list-table::
    :header-rows: 1
@@ -288,8 +298,8 @@ time limit.
      - 0 s
    * - ``retry_pipe``
      - no error, liveness and covers hold
-     - 583,020
-     - 89 to 133 s
+     - 1,256,068
+     - 179 to 189 s
    * - ``mode_retrain``
      - no error, liveness and covers hold
      - 1,390,432
@@ -352,11 +362,16 @@ Each broken copy is the model edited by one ``sed`` expression in
    * - ``retry_pipe_abort_ignores_ack``
      - a retrain resumes after the old ``last_acked``
      - replay pointer names an unacked flit
-     - 511 to 1,549
+     - 511 to 1,746
    * - ``retry_pipe_free_on_ack``
      - an entry is freed at its ack while a slot still reads it
      - replay reads a freed or unwritten beat
-     - 933 to 1,689
+     - 933 to 4,062
+   * - ``retry_pipe_drain_misses_request_cycle``
+     - the drain ignores a flit decided in the cycle of the switch request, as
+       ``kd_flit_packer`` does today
+     - flit packed for the larger space sent in the smaller mode
+     - 1,071 to 1,555
    * - ``mode_retrain_leader_bit``
      - the retrain mode follows the leader's state only
      - flit packed for the larger space sent in the smaller mode
@@ -409,6 +424,9 @@ receive unpacker and the link trainer must follow.
   are stored.
 - A retrain in the cycle in which an ack takes effect resumes from the flit
   after that ack. ``kd_retry`` does this.
+- The drain before a switch to less slot space covers every stored flit packed
+  for the larger space, including a flit decided in the cycle in which the
+  switch request arrives.
 - The replay limit counts timeouts as well as NAK replays. After a lost NAK or
   the loss of all four control flits only timeouts fire.
 - During a replay, a stored flit with bulk in words 1 to 15 follows at most one
@@ -464,10 +482,21 @@ Findings
        decided for flit 0 in the cycle in which the ack for flit 0 takes
        effect, and the slot reads beats 1 to 3 of the freed entry. If a freed
        entry could be written at once, those reads would return another flit
-       (broken copy, 13 steps). The replay of the newest flit reads beats two
+       (broken copy, 13 to 17 steps). The replay of the newest flit reads beats two
        cycles after they are stored (cover).
      - The replay slot keeps its entry until its last beat is read. New flits
        wait for the end of the replay, which gives this.
+   * - With nothing unacked, the switch request to less slot space comes in
+       the cycle in which the packer decides a new flit packed for the larger
+       space (flit 0). ``kd_flit_packer`` sets ``sw_seq_r`` to
+       ``i_next_seq - 1``, which is the flit before it, so the wait ends at
+       once. A corrupted idle flit then brings a NAK, and flit 0 is replayed
+       after the switch in the smaller mode (7 steps, five of them clock
+       cycles).
+     - The drain must cover a flit decided in the cycle of the request. This
+       is an RTL fault in ``kd_flit_packer``, listed as a known issue. The
+       model follows the specification, and the copy named
+       ``retry_pipe_drain_misses_request_cycle`` keeps the RTL's capture.
    * - A retrain in the cycle in which an ack takes effect, if it resumed from
        the old ``last_acked``, would point the replay at an acked flit and
        replay with nothing unacked.
@@ -555,6 +584,14 @@ Faults are injected by the lane model.
      - The replayed flit leaves whole with its stored data and is dropped at
        the receiver as a duplicate. The RAM collision assertion stays quiet and
        nothing is lost or duplicated.
+   * - ``mode_switch_request_cycle``
+     - With FEC off and nothing unacked, write ``MODE_REQ`` for 16 parity so
+       that the transmitter's switch request arrives in the decision cycle of a
+       new payload flit that fills words beyond 54. Corrupt that flit on the
+       lanes and hold the NAK back (corrupt the header carrying it) so that the
+       timeout replays it after the switch.
+     - The first control flit leaves only after that flit is acked, so it is
+       never replayed at 16 parity, and no bulk is lost.
    * - ``retry_abort_with_ack``
      - With flits unacked, force a retrain in the cycle after a header with a
        new ack arrives, once with an ack that leaves flits unacked and once

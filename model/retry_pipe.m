@@ -3,7 +3,7 @@ const
   ACK_MOD: 4;              -- 2 * WINDOW values in the header ack field (128)
   SEQ_MOD: 8;              -- sequence space (1024)
   BEATS: 4;                -- beats per flit at x16
-  MSGS: 3;                 -- payload flits A sends
+  MSGS: 2;                 -- payload flits A sends
   FWD_CAP: 2;              -- payload flits in flight from A to B
   BACK_CAP: 2;             -- headers in flight from B to A
   TIMEOUT: 3;              -- REPLAY_TIMEOUT in cycles
@@ -18,6 +18,8 @@ type
   beat_t: 0..BEATS-1;
   count_t: 0..MSGS;
   kind_t: enum { NEW, IDLE, REPLAY, INSERTED };
+  -- SW_OVER stands for the countdown and the switch to the smaller slot space
+  sw_state_t: enum { SW_IDLE, SW_WAIT, SW_OVER };
 
   -- a beat in the assembly or output stage of the packer
   stage_t: record
@@ -45,6 +47,7 @@ var
   timer_r: 0..TIMEOUT;     -- saturates at TIMEOUT, which the timeout compare cannot tell apart
   stalls_r: 0..REPLAY_LIMIT - 1;
   buffer: array[entry_t] of array[beat_t] of seq_t;   -- each beat holds the sequence number of its flit
+  large: array[entry_t] of boolean;   -- stored flit packed for the larger slot space
 
   -- packer slot engine and stages
   tx_en: boolean;
@@ -57,6 +60,8 @@ var
   a_r: stage_t;
   o_r: stage_t;
   taken: count_t;
+  sw_state: sw_state_t;
+  sw_seq: seq_t;           -- newest stored flit packed for the larger space
 
   -- link trainer
   retrain_pending: boolean;
@@ -147,7 +152,10 @@ begin
       if k <= outstanding() & (last_acked_r + k) % WINDOW = e then keep := true; end;
     end;
     if slot_on_r & cur_kind = REPLAY & cur_seq % WINDOW = e then keep := true; end;
-    if !keep then undefine buffer[e]; end;
+    if !keep then
+      undefine buffer[e];
+      undefine large[e];
+    end;
   end;
 end;
 
@@ -155,9 +163,10 @@ end;
 -- take_hdr presents the oldest header of the back channel at the port. choice
 -- is the packer's freedom at a slot decision: with a replay running, 1 inserts
 -- an LL flit ahead of the stored flit; otherwise 1 sends an idle flit although
--- a new payload flit could go.
+-- a new payload flit could go. sw_req is the request to switch to a mode with
+-- less slot space.
 
-procedure cycle(take_hdr: boolean; choice: boolean; abort: boolean);
+procedure cycle(take_hdr: boolean; choice: boolean; sw_req: boolean; abort: boolean);
 var
   hdr_valid: boolean;
   hdr: hdr_t;
@@ -165,6 +174,8 @@ var
   kind: kind_t;
   new_valid: boolean;
   rp_take: boolean;
+  large_new: boolean;
+  big_distance: span_t;
   p_valid: boolean;
   p_seq: seq_t;
   p_beat: beat_t;
@@ -207,12 +218,18 @@ begin
         kind := INSERTED;
       else
         assert unacked(replay_ptr_r) "replay takes a freed entry";
+        if sw_state = SW_OVER & large[replay_ptr_r % WINDOW] then
+          error "flit packed for the larger space sent in the smaller mode";
+        end;
         kind := REPLAY;
         rp_take := true;
       end;
     elsif outstanding() < WINDOW & taken < MSGS & !choice then
       kind := NEW;
       new_valid := true;
+      -- packed for the full space until the switch is asked for
+      large_new := sw_state = SW_IDLE;
+      large[seq_inc(newest_r) % WINDOW] := large_new;
     else
       kind := IDLE;
     end;
@@ -337,6 +354,28 @@ begin
     timer_r := 0;
   end;
 
+  -- SWITCH DRAIN
+  -- The countdown starts once no stored flit packed for the larger space is
+  -- unacked. A flit decided in the cycle of the request counts as well.
+  if sw_state = SW_IDLE & sw_req then
+    sw_state := SW_WAIT;
+    if new_valid & large_new then
+      sw_seq := seq_inc(newest_r);
+    else
+      sw_seq := newest_r;
+    end;
+  elsif sw_state = SW_WAIT then
+    big_distance := dist(sw_seq, last_acked_r);
+    if big_distance = 0 | big_distance > WINDOW then
+      sw_state := SW_OVER;
+      undefine sw_seq;
+    end;
+  end;
+  if abort & sw_state = SW_WAIT then
+    sw_state := SW_IDLE;
+    undefine sw_seq;
+  end;
+
   if new_valid then newest_r := seq_inc(newest_r); taken := taken + 1; end;
   if ack_good then last_acked_r := acked; end;
   replaying_r := replaying_nxt;
@@ -420,6 +459,7 @@ startstate "link up"
   timer_r := 0;
   stalls_r := 0;
   undefine buffer;
+  undefine large;
 
   tx_en := true;
   slot_on_r := false;
@@ -431,6 +471,8 @@ startstate "link up"
   clear_stage(a_r);
   clear_stage(o_r);
   taken := 0;
+  sw_state := SW_IDLE;
+  undefine sw_seq;
 
   retrain_pending := false;
   spurious_left := SPURIOUS_RETRAINS;
@@ -455,14 +497,15 @@ begin
   return o_r.valid & o_r.beat = BEATS - 1 & !o_r.cut;
 end;
 
-ruleset take_hdr: boolean; choice: boolean do
+ruleset take_hdr: boolean; choice: boolean; sw_req: boolean do
   rule "clock"
     (!take_hdr | back_count > 0) &
     (!choice | (!slot_on_r & tx_en & !(replaying_r & reserved_r))) &
+    (!sw_req | (sw_state = SW_IDLE & tx_en)) &
     (!completes() | fwd_count < FWD_CAP)
   ==>
   begin
-    cycle(take_hdr, choice, false);
+    cycle(take_hdr, choice, sw_req, false);
   end;
 end;
 
@@ -471,7 +514,7 @@ rule "clock with retrain"
 ==>
 begin
   if !retrain_pending then spurious_left := spurious_left - 1; end;
-  cycle(false, false, true);
+  cycle(false, false, false, true);
 end;
 
 -- Training ends long after the pipeline has drained.
@@ -583,6 +626,9 @@ cover "ack frees the entry being read"
 
 cover "timeout and take in one cycle"
   replaying_r & !slot_on_r & tx_en & timer_r = TIMEOUT & outstanding() != 0;
+
+cover "switch asked for in the decision cycle of a new flit"
+  sw_state = SW_WAIT & slot_on_r & phase_r = 1 & cur_kind = NEW & sw_seq = cur_seq;
 
 cover "full window across the wrap"
   outstanding() = WINDOW & newest_r < last_acked_r;
