@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 We prove with SymbiYosys, at small sizes, the properties that random simulation misses most easily:
-ordering, nothing lost or duplicated, the ack window rule, and the replay start after a NAK. Each proof
+ordering, nothing lost or duplicated, the ack window rule, the replay start after a NAK or a timeout, and
+the retrain request after ``REPLAY_LIMIT`` replays. Each proof
 has a harness ``formal/<name>/kd_fv_<name>.sv`` that instantiates one unit, models its environment and
 states the properties, and a ``formal/<name>/<name>.sby`` file. ``make formal`` runs ``formal/run.sh``,
 which runs the proofs one after another, each with at most ``FORMAL_JOBS`` solver processes (2 by default)

@@ -496,7 +496,11 @@ Findings
      - The drain must cover a flit decided in the cycle of the request. This
        is an RTL fault in ``kd_flit_packer``, listed as a known issue. The
        model follows the specification, and the copy named
-       ``retry_pipe_drain_misses_request_cycle`` keeps the RTL's capture.
+       ``retry_pipe_drain_misses_request_cycle`` keeps the RTL's capture. A
+       probe in a copy of the transmit link testbench, with the request in the
+       decision cycle of flit 22 (packed to word 62) and that flit and its NAK
+       lost, saw the first control flit leave with flit 22 unacked and
+       ``a_replay_fits_mode`` fire on its replay after the switch.
    * - A retrain in the cycle in which an ack takes effect, if it resumed from
        the old ``last_acked``, would point the replay at an acked flit and
        replay with nothing unacked.
