@@ -17,8 +17,9 @@ error or a deadlock, when a broken copy is not caught, and when a run exceeds
 300 seconds (``MODEL_TIME_LIMIT``). Verifiers use two threads
 (``MODEL_THREADS``). ``model/run.sh NAME ...`` runs single checks by name.
 The first three models and their broken copies take 10 to 12 minutes, most of
-it in the liveness search of the broken copies, and the two newer models add
-about four minutes, so the target stays outside CI.
+it in the liveness search of the broken copies, and the two newer models with
+theirs add about five and a half minutes at a load average of 30, so the target
+stays outside CI.
 
 Sizes
 -----
@@ -646,7 +647,8 @@ What the models leave out
   later read of the same beat), control flits (they take replay slots like
   inserted flits), the tables of packed end and LL flag per entry (written in
   the decision cycle of a new flit and read at the replay pointer), ``i_init``,
-  and the receive pipeline of B.
+  the receive pipeline of B, and a plan made before a switch request that
+  leaves during the wait (``kd_flit_packer`` moves ``sw_seq_r`` to it).
 - Fairness. The liveness property says that completion stays reachable from
   every state. It gives no bound on the number of replays.
 - Larger sizes. A first version of the retry model, with three flits in flight,
