@@ -18,8 +18,8 @@ error or a deadlock, when a broken copy is not caught, and when a run exceeds
 (``MODEL_THREADS``). ``model/run.sh NAME ...`` runs single checks by name.
 The first three models and their broken copies take 10 to 12 minutes, most of
 it in the liveness search of the broken copies, and the two newer models with
-theirs add about five and a half minutes at a load average of 30, so the target
-stays outside CI.
+theirs add three to six minutes on a loaded machine, so the target stays
+outside CI.
 
 Sizes
 -----
@@ -274,9 +274,9 @@ Rumur 2025.02.02 and gcc 12.4, two threads, run by ``make model``. State counts
 of the broken copies vary between runs because the search is parallel, and run
 times depend on the load of the machine. A full run of the first three models
 took 10 to 12 minutes. The figures of ``retry_pipe`` and ``mode_retrain`` were
-taken on an 8-core machine at a load average of 30 to 39. At that load
-``retry_link`` took 211 s and 407 s and ``mode_switch`` 334 s with the same
-state counts as above, so ``make model`` fails on the 300-second limit there.
+taken on an 8-core machine at load averages of 27 to 39. There ``retry_link``
+took 211 to 407 s and ``mode_switch`` 127 to 334 s with the same state counts
+as above, so ``make model`` can fail on the 300-second limit at such a load.
 
 .. list-table::
    :header-rows: 1
@@ -300,11 +300,11 @@ state counts as above, so ``make model`` fails on the 300-second limit there.
    * - ``retry_pipe``
      - no error, liveness and covers hold
      - 1,256,068
-     - 179 to 189 s
+     - 86 to 189 s
    * - ``mode_retrain``
      - no error, liveness and covers hold
      - 1,390,432
-     - 140 s
+     - 53 to 140 s
 
 Each broken copy is the model edited by one ``sed`` expression in
 ``model/run.sh``. All are caught.
