@@ -483,8 +483,8 @@ Findings
        decided for flit 0 in the cycle in which the ack for flit 0 takes
        effect, and the slot reads beats 1 to 3 of the freed entry. If a freed
        entry could be written at once, those reads would return another flit
-       (broken copy, 13 to 17 steps). The replay of the newest flit reads beats two
-       cycles after they are stored (cover).
+       (broken copy, 13 to 17 steps). The replay of the newest flit reads
+       beats two cycles after they are stored (cover).
      - The replay slot keeps its entry until its last beat is read. New flits
        wait for the end of the replay, which gives this.
    * - With nothing unacked, the switch request to less slot space comes in
