@@ -277,6 +277,8 @@ took 10 to 12 minutes. The figures of ``retry_pipe`` and ``mode_retrain`` were
 taken on an 8-core machine at load averages of 27 to 39. There ``retry_link``
 took 211 to 407 s and ``mode_switch`` 127 to 334 s with the same state counts
 as above, so ``make model`` can fail on the 300-second limit at such a load.
+A whole run with ``MODEL_TIME_LIMIT=1200`` passed all 22 checks in about an
+hour at a load average of 30 to 40.
 
 .. list-table::
    :header-rows: 1
@@ -359,24 +361,24 @@ Each broken copy is the model edited by one ``sed`` expression in
    * - ``retry_pipe_stale_pointer``
      - an ack leaves the replay pointer alone
      - replay pointer names an unacked flit
-     - 504 to 1,269
+     - 504 to 2,673
    * - ``retry_pipe_abort_ignores_ack``
      - a retrain resumes after the old ``last_acked``
      - replay pointer names an unacked flit
-     - 511 to 1,746
+     - 511 to 1,749
    * - ``retry_pipe_free_on_ack``
      - an entry is freed at its ack while a slot still reads it
      - replay reads a freed or unwritten beat
-     - 933 to 4,062
+     - 933 to 6,203
    * - ``retry_pipe_drain_misses_request_cycle``
      - the drain ignores a flit decided in the cycle of the switch request, as
        ``kd_flit_packer`` does today
      - flit packed for the larger space sent in the smaller mode
-     - 1,071 to 1,555
+     - 1,046 to 1,555
    * - ``mode_retrain_leader_bit``
      - the retrain mode follows the leader's state only
      - flit packed for the larger space sent in the smaller mode
-     - 20,108 to 24,033
+     - 14,789 to 24,033
    * - ``mode_retrain_tx_bit``
      - an adapter reports only its transmitter's progress
      - flit packed for the larger space sent in the smaller mode
