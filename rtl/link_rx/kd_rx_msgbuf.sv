@@ -243,11 +243,13 @@ module kd_rx_msgbuf
   logic out_pop;
   logic [LINE_T_W-1:0] out_data;
 
-  assign ram_wr_en = (wq_count_r != '0) && (ram_count_r != CW'(DEPTH));
+  // Both enables are held low in reset, because the counters start from random
+  // state and could point a read and a write at one address.
+  assign ram_wr_en = i_rst_n && (wq_count_r != '0) && (ram_count_r != CW'(DEPTH));
   assign wq_pop = ram_wr_en;
   assign out_pop = o_line_valid && i_line_ready;
   // Read ahead while the output FIFO, counting the read in flight, has room
-  assign ram_rd_en = !i_init && (ram_count_r != '0) &&
+  assign ram_rd_en = i_rst_n && !i_init && (ram_count_r != '0) &&
       ((32'(out_count) + 32'(read_busy_r)) < (OUT_DEPTH + 32'(out_pop)));
 
   kd_ram_1r1w #(
