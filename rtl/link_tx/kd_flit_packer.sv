@@ -258,7 +258,7 @@ module kd_flit_packer
   kd_plan_beat_t plan_sel;
   logic plan_use;
 
-  assign plan_sel = (p_flit.ll && p_beat != 2'd0) ? plan_ll[p_beat] : plan[p_beat];
+  assign plan_sel = dec ? plan[0] : (cur_flit_r.ll ? plan_ll[p_beat] : plan[p_beat]);
   assign plan_use = p_valid && (p_flit.kind == FK_NEW) && p_flit.payload && plan_sel.valid &&
       !(p_flit.ll && p_beat == 2'd0);
 

@@ -8,6 +8,7 @@ package kd_ltx_pkg;
   localparam int unsigned MSG_WORDS_W = 9;  // words of one message, mod 512
   localparam int unsigned DEFICIT_W = 12;
   localparam int unsigned HOLD_W = 2;
+  localparam int unsigned REFRESH_CYCLES = 2;  // cycles after a placement before a refresh includes it
 
   // Message descriptor seen by the planner
   typedef struct packed {
@@ -55,22 +56,33 @@ package kd_ltx_pkg;
     logic       capped;    // runs to the packed end
   } kd_lazy_t;
 
-  // Placement of one beat, applied to the bookkeeping one cycle later
+  // Picks of one beat with the candidates they select from. The bookkeeping applies it one cycle
+  // later, and the packer's plan is built from it then.
   typedef struct packed {
-    logic       valid;
-    logic       first;      // first bulk beat of its pass
-    logic       old;        // its pass has ended: its lines count in no flit being planned
-    logic       s1;
-    logic [2:0] s1_cls;
-    logic [5:0] s1_len;
-    logic       s1_eom;
-    logic       s2;
-    logic [2:0] s2_cls;
-    logic [4:0] s2_here;
-    logic [5:0] s2_later;
-    logic       turn_pass;
-    logic [2:0] turn;
-  } kd_pend_t;
+    logic                             valid;       // a beat was planned
+    logic [1:0]                       beat;
+    logic                             first;       // first bulk beat of its pass
+    logic                             old;         // its pass has ended: its lines count in no flit being planned
+    logic                             bulk;        // the beat carries bulk
+    logic [3:0]                       first_word;  // first bulk word in the beat
+    logic [3:0]                       head;        // word of the first header
+    logic [4:0]                       room;        // words from it to the beat end, 0 when the continuation covers the beat
+    logic [4:0]                       cont_words;
+    logic [NUM_CLASSES-1:0]           cont_cls;    // one-hot
+    logic [NUM_CLASSES-1:0]           one1;
+    logic [NUM_CLASSES-1:0]           one2_other;
+    logic [NUM_CLASSES-1:0]           one2_same;
+    logic [NUM_CLASSES-1:0][5:0]      len1;
+    logic [NUM_CLASSES-1:0][4:0]      here1;
+    logic [NUM_CLASSES-1:0]           eom1;
+    logic [NUM_CLASSES-1:0]           fills1;
+    logic [NUM_CLASSES-1:0][4:0]      here2;
+    logic [NUM_CLASSES-1:0]           som;
+    logic [NUM_CLASSES-1:0][1:0]      bytes;
+    logic [5:0]                       later2;
+    logic                             turn_pass;
+    logic [2:0]                       turn;
+  } kd_pick_t;
 
   // Beat as planned, before the header and take arithmetic
   typedef struct packed {
@@ -99,7 +111,7 @@ package kd_ltx_pkg;
   typedef struct packed {
     // beat loop
     logic                                        cont_valid;
-    logic [2:0]                                  cont_cls;
+    logic [NUM_CLASSES-1:0]                      cont_cls;    // one-hot
     logic [5:0]                                  cont_rem;    // words still to place from this beat on
     logic [4:0]                                  cont_used;   // of them in this beat
     logic [3:0]                                  head;        // word of the first header in this beat
@@ -108,6 +120,7 @@ package kd_ltx_pkg;
     logic [NUM_CLASSES-1:0]                      rotate;      // classes at or after the rotation start
     logic [2:0]                                  turn;
     logic [NUM_CLASSES-1:0]                      turn_from;   // classes at or after the turn holder
+    logic [NUM_CLASSES-1:0]                      from_start;  // where the picks of the next beat start
     logic                                        first_open;  // no segment placed in this flit yet
     logic                                        has_bulk;    // the first bulk beat placed a segment
     logic [NUM_CLASSES-1:0]                      blocked;     // offer settles this cycle
@@ -116,13 +129,17 @@ package kd_ltx_pkg;
     kd_class_offer_t [NUM_CLASSES-1:0]           offer;
     kd_lazy_t                                    lazy;
     // bookkeeping
-    kd_pend_t                                    pend;
+    kd_pick_t                                    pend;
     logic [NUM_CLASSES-1:0][MSG_WORDS_W-1:0]     pos;         // words of the message planned
     logic [NUM_CLASSES-1:0]                      mid;         // the message has started
     logic [NUM_CLASSES-1:0][MSG_PTR_W-1:0]       msg;
     logic [NUM_CLASSES-1:0][2:0]                 lines;       // receive lines written in this flit
     logic [NUM_CLASSES-1:0][CREDIT_W-1:0]        sent;        // lines started, mod 256
+    logic [NUM_CLASSES-1:0][CREDIT_W-1:0]        credit;      // lines that may still start
     logic [NUM_CLASSES-1:0][DEFICIT_W-1:0]       deficit;
+    logic [NUM_CLASSES-1:0][6:0]                 charge;      // words placed, taken from the deficit next
+    logic                                        charge_turn_pass;
+    logic [2:0]                                  charge_turn;
   } kd_var_t;
 
   // Planned beat as the packer assembles it

@@ -3,11 +3,18 @@ module kd_pack_beat
   import kd_pkg::*;
   import kd_ltx_pkg::*;
 (
+    // verilator lint_off UNUSEDSIGNAL
+    // The clock and reset serve the assertions only.
+    input logic i_clk,
+    input logic i_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
+
     input kd_var_t i_state,
 
     // beat geometry
     input logic            i_step,        // plan a beat this cycle
     input logic            i_first_bulk,  // first bulk beat of the pass
+    input logic [     1:0] i_beat,
     input logic [     4:0] i_words,       // bulk words in this beat
     input logic [2:0][5:0] i_later,       // words in the next one, two and three beats
     input logic [     1:0] i_beats_left,  // beats after this one
@@ -20,9 +27,9 @@ module kd_pack_beat
     input logic            [NUM_CLASSES-1:0] i_ref_ok,
 
     input logic [31:0] i_weights,
+    input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] i_freed,  // peer's freed lines, mod 256
 
-    output kd_var_t      o_next,
-    output kd_raw_beat_t o_raw
+    output kd_var_t o_next
 );
 
   localparam int unsigned NC = NUM_CLASSES;
@@ -32,21 +39,17 @@ module kd_pack_beat
   kd_var_t st;
   assign st = i_state;
 
-  // First requester at or after start, in rotation, one-hot
+  // First requester at or after start, in rotation, one-hot: the first of the requesters at or after
+  // the start followed by all of them, folded back onto eight classes
   function automatic logic [NC-1:0] pick(input logic [NC-1:0] req, input logic [NC-1:0] from_start);
-    logic [NC-1:0] late;
-    logic [NC-1:0] pool;
-    logic [NC-1:0] result;
-    logic seen;
-    late = req & from_start;
-    pool = (late != '0) ? late : req;
-    result = '0;
-    seen = 1'b0;
-    for (int i = 0; i < NC; i++) begin
-      result[i] = pool[i] && !seen;
-      seen = seen || pool[i];
-    end
-    return result;
+    logic [2*NC-1:0] both;
+    logic [2*NC-1:0] earlier;
+    logic [2*NC-1:0] first;
+    both = {req, req & from_start};
+    earlier[0] = 1'b0;
+    for (int i = 1; i < 2 * NC; i++) earlier[i] = earlier[i-1] | both[i-1];
+    first = both & ~earlier;
+    return first[NC-1:0] | first[2*NC-1:NC];
   endfunction
 
   function automatic logic [2:0] encode(input logic [NC-1:0] one);
@@ -111,7 +114,7 @@ module kd_pack_beat
   logic [NC-1:0] self2;  // its next message may follow as the second segment
   logic [NC-1:0][1:0] jump_o;  // later beats a second segment from the current offer covers
   logic [NC-1:0][1:0] jump_n;  // the same from the next-message offer
-  logic [NC-1:0][NC-1:0] pair_ok;  // [first][second]
+  logic [NC-1:0] fill2;  // may be the second segment after any first one
   logic [NC-1:0][4:0] next_used;  // next beat, when the first segment runs into it
   logic [NC-1:0][4:0] next_room;
   logic [NC-1:0][5:0] next_reach;
@@ -135,19 +138,14 @@ module kd_pack_beat
       eom1[c] = offer_eom[c] && !capped1[c];
       here2[c] = 5'(need0 - 7'(offer_words[c]));
       room2[c] = 7'(offer_words[c]) + 7'd1 <= need0;
-      self2[c] = eom1[c] && !(st.cont_valid && st.cont_cls == 3'(c)) &&
+      self2[c] = eom1[c] && !(st.cont_valid && st.cont_cls[c]) &&
           (st.offer[c].next_cur.words != 6'd0) && !st.blocked[c] &&
           (7'(offer_words[c]) + 7'(st.offer[c].next_cur.words) >= need0 + 7'(st.offer[c].next_cur.eom));
       jump_o[c] = jump(st.offer[c].cur, st.room[c], i_later, i_beats_left);
       jump_n[c] = jump(st.offer[c].next_cur, st.room[c], i_later, i_beats_left);
-      for (int b = 0; b < NC; b++) begin
-        if (b == c) begin
-          pair_ok[c][b] = self2[c] && room2[c];
-        end else begin
-          pair_ok[c][b] = room2[c] && (st.offer[b].cur.words != 6'd0) && !st.blocked[b] &&
-              (7'(offer_words[c]) + 7'(st.offer[b].cur.words) >= need0 + 7'(st.offer[b].cur.eom));
-        end
-      end
+      // another class fills what any first segment leaves, three words less than the room
+      fill2[c] = (st.offer[c].cur.words != 6'd0) && !st.blocked[c] &&
+          (7'(st.offer[c].cur.words) + 7'd1 >= need0 + 7'(st.offer[c].cur.eom));
       next_used[c] = (cont1[c] > 6'(i_next_words)) ? i_next_words : 5'(cont1[c]);
       next_room[c] = i_next_words - next_used[c];
       next_reach[c] = i_next_reach - 6'(next_used[c]);
@@ -170,7 +168,6 @@ module kd_pack_beat
   logic [NC-1:0] one2_same;  // second segment of the first class, its next message
   logic have2;
   logic same2;
-  logic [2:0] cls1;
   logic [2:0] cls2;
   logic [NC-1:0] cont2_o;  // a second segment from the current offer runs into the next beat
   logic [NC-1:0] cont2_n;
@@ -180,17 +177,17 @@ module kd_pack_beat
   logic [5:0] later2;
   logic capped2;
 
-  assign from_start = st.first_open ? st.turn_from : st.rotate;
+  assign from_start = st.from_start;
   assign one1 = pick(elig1, from_start);
   assign have1 = (one1 != '0);
 
   always_comb begin
     for (int a = 0; a < NC; a++) begin
       logic [NC-1:0] others;
-      others = pair_ok[a];
+      others = room2[a] ? fill2 : '0;
       others[a] = 1'b0;
       given2[a] = pick(others, from_start);
-      if (others == '0 && pair_ok[a][a]) given2[a][a] = 1'b1;
+      if (others == '0 && room2[a] && self2[a]) given2[a][a] = 1'b1;
       cont2_o[a] = (jump_o[a] != 2'd0);
       cont2_n[a] = (jump_n[a] != 2'd0);
       later_o[a] = cont2_o[a] ? i_later[jump_o[a]-2'd1] : 6'd0;
@@ -224,7 +221,6 @@ module kd_pack_beat
   assign one2 = one2_other | one2_same;
   assign have2 = (one2 != '0);
   assign same2 = (one2_same != '0);
-  assign cls1 = encode(one1);
   assign cls2 = encode(one2);
 
   // Classes after a one-hot pick, where the next rotation starts
@@ -245,36 +241,6 @@ module kd_pack_beat
   assign turn_pass = plan_on && i_first_bulk && have1 &&
       (offer_words[st.turn] == 6'd0 || $signed(st.deficit[st.turn]) <= 0);
 
-  // RAW PLAN
-  always_comb begin
-    o_raw = '0;
-    o_raw.valid = plan_on;
-    o_raw.first = st.head - 4'(st.cont_used);
-    o_raw.cont_words = st.cont_valid ? st.cont_used : 5'd0;
-    o_raw.cont_cls = st.cont_cls;
-    o_raw.s1_valid = plan_on && !cont_fill;
-    o_raw.s1_bulk = have1;
-    o_raw.s1_cls = cls1;
-    o_raw.s1_pos = st.head;
-    o_raw.s1_words = 5'(st.room[0] - 5'd1);
-    o_raw.s1_len = 6'(st.room[0] - 5'd1);
-    for (int c = 0; c < NC; c++) begin
-      if (one1[c]) begin
-        o_raw.s1_words = here1[c];
-        o_raw.s1_len = len1[c];
-        o_raw.s1_som = st.offer[c].som;
-        o_raw.s1_eom = eom1[c];
-        o_raw.s1_bytes = st.offer[c].bytes;
-        o_raw.s2_valid = !fills1[c];
-        o_raw.s2_here = here2[c];
-      end
-      if (one2[c]) o_raw.s2_som = same2 || st.offer[c].som;
-    end
-    o_raw.s2_bulk = have2;
-    o_raw.s2_cls = cls2;
-    o_raw.s2_later = later2;
-  end
-
   // NEXT STATE
   kd_var_t nx;
 
@@ -282,15 +248,37 @@ module kd_pack_beat
     logic [5:0] lazy_words;
     logic [5:0] fill_rem;
     logic [4:0] fill_used;
+    logic runs1;  // the first segment runs into the next beat
+    logic [5:0] sel_rem;
+    logic [4:0] sel_used;
+    logic [4:0] sel_room;
+    logic [5:0] sel_reach;
+    logic [3:0] sel_head;
+    logic [4:0] room_nxt;
+    logic [5:0] reach_nxt;
     nx = st;
 
-    // continuation and room of the next beat
+    // continuation and room of the next beat, from candidates formed for every first pick
     fill_rem = st.cont_rem - 6'(i_words);
     fill_used = (fill_rem > 6'(i_next_words)) ? i_next_words : 5'(fill_rem);
-    for (int c = 0; c < NC; c++) begin
-      nx.room[c]  = i_next_words;
-      nx.reach[c] = i_next_reach;
+    runs1 = 1'b0;
+    sel_rem = '0;
+    sel_used = '0;
+    sel_room = '0;
+    sel_reach = '0;
+    sel_head = '0;
+    for (int a = 0; a < NC; a++) begin
+      if (one1[a]) begin
+        runs1 = runs1 | (fills1[a] && cont1[a] != 6'd0);
+        sel_rem = sel_rem | cont1[a];
+        sel_used = sel_used | next_used[a];
+        sel_room = sel_room | next_room[a];
+        sel_reach = sel_reach | next_reach[a];
+        sel_head = sel_head | (i_next_first + 4'(next_used[a]));
+      end
     end
+    room_nxt = i_next_words;
+    reach_nxt = i_next_reach;
     nx.head = i_next_first;
     nx.cont_used = '0;
     if (i_step) begin
@@ -299,33 +287,31 @@ module kd_pack_beat
         nx.cont_rem   = fill_rem;
         nx.cont_valid = (fill_rem != 6'd0);
         nx.cont_used  = fill_used;
-        for (int c = 0; c < NC; c++) begin
-          nx.room[c]  = i_next_words - fill_used;
-          nx.reach[c] = i_next_reach - 6'(fill_used);
-        end
-        nx.head = i_next_first + 4'(fill_used);
+        room_nxt      = i_next_words - fill_used;
+        reach_nxt     = i_next_reach - 6'(fill_used);
+        nx.head       = i_next_first + 4'(fill_used);
       end else if (cont2) begin
         nx.cont_valid = 1'b1;
-        nx.cont_cls   = cls2;
+        nx.cont_cls   = one2;
         nx.cont_rem   = later2;
         nx.cont_used  = i_next_words;
         nx.head       = i_next_first + 4'(i_next_words);
-        for (int c = 0; c < NC; c++) nx.room[c] = '0;
-      end else begin
-        for (int a = 0; a < NC; a++) begin
-          if (one1[a] && fills1[a] && cont1[a] != 6'd0) begin
-            nx.cont_valid = 1'b1;
-            nx.cont_cls   = 3'(a);
-            nx.cont_rem   = cont1[a];
-            nx.cont_used  = next_used[a];
-            for (int c = 0; c < NC; c++) begin
-              nx.room[c]  = next_room[a];
-              nx.reach[c] = next_reach[a];
-            end
-            nx.head = i_next_first + 4'(next_used[a]);
-          end
-        end
+        room_nxt      = '0;
+      end else if (runs1) begin
+        nx.cont_valid = 1'b1;
+        nx.cont_cls   = one1;
+        nx.cont_rem   = sel_rem;
+        nx.cont_used  = sel_used;
+        room_nxt      = sel_room;
+        reach_nxt     = sel_reach;
+        nx.head       = sel_head;
       end
+    end
+    for (int c = 0; c < NC; c++) begin
+      nx.room[c]  = room_nxt;
+      nx.reach[c] = reach_nxt;
+    end
+    if (i_step) begin
       if (i_first_bulk) nx.has_bulk = have1;
       nx.first_open = (i_first_bulk || st.first_open) && !have1;
       if (have2) nx.rotate = after(one2);
@@ -335,6 +321,7 @@ module kd_pack_beat
         for (int c = 0; c < NC; c++) nx.turn_from[c] = (3'(c) > st.turn);
       end
     end
+    nx.from_start = nx.first_open ? nx.turn_from : nx.rotate;
 
     // second segment settles next cycle
     nx.lazy = '0;
@@ -348,8 +335,8 @@ module kd_pack_beat
       for (int c = 0; c < NC; c++) begin
         if (one1[c]) nx.lazy.here = here2[c];
         if (one2[c]) begin
-          nx.lazy.offer = same2 ? st.offer[c].next_cur : st.offer[c].cur;
-          nx.lazy.bound = same2 ? st.offer[c].next_bound : st.offer[c].bound;
+          nx.lazy.offer = one2_same[c] ? st.offer[c].next_cur : st.offer[c].cur;
+          nx.lazy.bound = one2_same[c] ? st.offer[c].next_bound : st.offer[c].bound;
           nx.blocked[c] = !cont2;
         end
       end
@@ -359,7 +346,7 @@ module kd_pack_beat
     lazy_words = 6'(st.lazy.here) + st.lazy.later;
     for (int c = 0; c < NC; c++) begin
       if (one1[c] || one2[c]) begin
-        nx.hold[c] = HOLD_W'(2);
+        nx.hold[c] = HOLD_W'(REFRESH_CYCLES);
         nx.touched[c] = 1'b1;
       end else if (st.hold[c] != '0) begin
         nx.hold[c] = st.hold[c] - HOLD_W'(1);
@@ -398,33 +385,48 @@ module kd_pack_beat
           nx.offer[c].cur.words = st.lazy.offer.words - lazy_words;
           nx.offer[c].cur.eom   = st.lazy.offer.eom;
         end
-      end else if (i_ref_ok[c] && st.hold[c] == '0 && !one2[c]) begin
+      end else if (i_ref_ok[c] && st.hold[c] == '0) begin
+        // a class just placed second takes it too; its lazy update follows before any use
         nx.offer[c] = i_ref[c];
       end
     end
   end
 
   // BOOKKEEPING
-  // Applies the placement of the previous cycle.
+  // Applies the picks of the previous cycle.
   always_comb begin
+    logic [4:0] here2_first;
     o_next = nx;
-    o_next.pend = '0;
     o_next.pend.valid = i_step;
+    o_next.pend.beat = i_beat;
     o_next.pend.first = i_first_bulk;
-    o_next.pend.s1 = have1;
-    o_next.pend.s1_cls = cls1;
-    o_next.pend.s2 = have2;
-    o_next.pend.s2_cls = cls2;
-    o_next.pend.s2_later = o_raw.s2_later;
-    for (int c = 0; c < NC; c++) begin
-      if (one1[c]) begin
-        o_next.pend.s1_len  = len1[c];
-        o_next.pend.s1_eom  = eom1[c];
-        o_next.pend.s2_here = here2[c];
-      end
-    end
+    o_next.pend.old = 1'b0;
+    o_next.pend.bulk = plan_on;
+    o_next.pend.first_word = st.head - 4'(st.cont_used);
+    o_next.pend.head = st.head;
+    o_next.pend.room = st.room[0];
+    o_next.pend.cont_words = st.cont_valid ? st.cont_used : 5'd0;
+    o_next.pend.cont_cls = st.cont_cls;
+    o_next.pend.one1 = one1;
+    o_next.pend.one2_other = one2_other;
+    o_next.pend.one2_same = one2_same;
+    o_next.pend.later2 = later2;
     o_next.pend.turn_pass = turn_pass;
     o_next.pend.turn = st.turn;
+    o_next.charge_turn_pass = st.pend.turn_pass;
+    o_next.charge_turn = st.pend.turn;
+    for (int c = 0; c < NC; c++) begin
+      o_next.pend.len1[c] = len1[c];
+      o_next.pend.here1[c] = here1[c];
+      o_next.pend.eom1[c] = eom1[c];
+      o_next.pend.fills1[c] = fills1[c];
+      o_next.pend.here2[c] = here2[c];
+      o_next.pend.som[c] = st.offer[c].som;
+      o_next.pend.bytes[c] = st.offer[c].bytes;
+    end
+
+    here2_first = '0;
+    for (int a = 0; a < NC; a++) if (st.pend.one1[a]) here2_first = here2_first | st.pend.here2[a];
 
     for (int c = 0; c < NC; c++) begin
       logic [5:0] lines1;
@@ -432,40 +434,65 @@ module kd_pack_beat
       logic [MSG_WORDS_W-1:0] pos;
       logic [5:0] words2;
       logic signed [DEFICIT_W:0] deficit;
+      logic [6:0] charge;
       pos = st.pos[c];
-      deficit = (DEFICIT_W + 1)'($signed(st.deficit[c]));
-      words2 = 6'(st.pend.s2_here) + st.pend.s2_later;
-      lines1 = place_lines(pos[3:0], st.pend.s1_len, st.pend.s1_eom);
-      if (st.pend.s1 && st.pend.s1_cls == 3'(c)) begin
+      charge = '0;
+      words2 = 6'(here2_first) + st.pend.later2;
+      lines1 = place_lines(pos[3:0], st.pend.len1[c], st.pend.eom1[c]);
+      if (st.pend.one1[c]) begin
         o_next.sent[c] = o_next.sent[c] + CREDIT_W'(lines1[2:0]);
         if (!st.pend.old) o_next.lines[c] = o_next.lines[c] + lines1[5:3];
-        deficit = deficit - (DEFICIT_W + 1)'(st.pend.s1_len);
-        if (st.pend.s1_eom) begin
+        charge = 7'(st.pend.len1[c]);
+        if (st.pend.eom1[c]) begin
           pos = '0;
           o_next.mid[c] = 1'b0;
           o_next.msg[c] = st.msg[c] + MSG_PTR_W'(1);
         end else begin
-          pos = pos + MSG_WORDS_W'(st.pend.s1_len);
+          pos = pos + MSG_WORDS_W'(st.pend.len1[c]);
           o_next.mid[c] = 1'b1;
         end
       end
       lines2 = place_lines(pos[3:0], words2, 1'b0);
-      if (st.pend.s2 && st.pend.s2_cls == 3'(c)) begin
+      if (st.pend.one2_other[c] || st.pend.one2_same[c]) begin
         o_next.sent[c] = o_next.sent[c] + CREDIT_W'(lines2[2:0]);
         if (!st.pend.old) o_next.lines[c] = o_next.lines[c] + lines2[5:3];
-        deficit = deficit - (DEFICIT_W + 1)'(words2);
+        charge = charge + 7'(words2);
         pos = pos + MSG_WORDS_W'(words2);
         o_next.mid[c] = 1'b1;
       end
       o_next.pos[c] = pos;
+      o_next.credit[c] = class_buf_lines(kd_class_e'(c)) - (o_next.sent[c] - i_freed[c]);
 
-      if (st.pend.turn_pass && st.pend.turn == 3'(c) && deficit > 0 && offer_words[c] == 6'd0)
+      o_next.charge[c] = charge;
+
+      // deficit round robin, a cycle behind the placements
+      deficit = (DEFICIT_W + 1)'($signed(st.deficit[c])) - (DEFICIT_W + 1)'(st.charge[c]);
+      if (st.charge_turn_pass && st.charge_turn == 3'(c) && deficit > 0 && offer_words[c] == 6'd0)
         deficit = '0;
-      if (st.pend.turn_pass && st.pend.turn + 3'd1 == 3'(c))
+      if (st.charge_turn_pass && st.charge_turn + 3'd1 == 3'(c))
         deficit = deficit + (DEFICIT_W + 1)'({weight(i_weights, 3'(c)), QUANTUM_SHIFT'(0)});
       if (deficit < (DEFICIT_W + 1)'(DEFICIT_FLOOR)) deficit = (DEFICIT_W + 1)'(DEFICIT_FLOOR);
       o_next.deficit[c] = DEFICIT_W'(deficit);
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(one1));
+  a_one_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(one2) && (have2 -> have1));
+  // at most two fragments of one class in a beat, a continued segment counted
+  a_two_fragments :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(st.cont_valid && !cont_fill && (st.cont_cls & one1 & one2) != '0));
+  a_same_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) same2 |-> ((one1 & eom1) != '0));
+  a_no_pick_in_covered_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cont_fill |-> !have1);
+  a_room_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      st.room == {NC{st.room[0]}} && st.reach == {NC{st.reach[0]}});
+`endif
 
 endmodule

@@ -11,9 +11,8 @@ module kd_pack_offer
     input logic         [NUM_CLASSES-1:0][MSG_WORDS_W-1:0] i_pos,
     input logic         [NUM_CLASSES-1:0]                  i_mid,
     input logic         [NUM_CLASSES-1:0][            2:0] i_lines,
-    input logic         [NUM_CLASSES-1:0][   CREDIT_W-1:0] i_sent,
-    input logic         [NUM_CLASSES-1:0][   CREDIT_W-1:0] i_freed,
-    input logic                                            i_fresh,  // for use in the next flit
+    input logic         [NUM_CLASSES-1:0][            7:0] i_credit,  // receive lines that may still start
+    input logic         [NUM_CLASSES-1:0]                  i_fresh,   // for use in the next flit
 
     output kd_class_offer_t [NUM_CLASSES-1:0] o_offer
 );
@@ -65,39 +64,39 @@ module kd_pack_offer
     for (int c = 0; c < NC; c++) begin
       logic [MSG_WORDS_W-1:0] queued;
       logic [3:0] offset;
-      logic [7:0] credit_lines;
       logic [7:0] credit_words;
       logic [2:0] budget;
       logic [6:0] stop;
-      logic [3:0] end_lines;
+      logic [2:0] end_lines;
       logic [7:0] next_credit;
       logic [7:0] next_credit_words;
-      logic [2:0] next_budget;
       logic [MSG_WORDS_W-1:0] next_queued;
+      kd_offer_t [4:0] next_by_budget;
 
       // current message
       queued = i_desc0[c].exists ? i_desc0[c].words - i_pos[c] : '0;
       offset = i_pos[c][3:0];
-      credit_lines = class_buf_lines(kd_class_e'(c)) - (i_sent[c] - i_freed[c]);
-      // words until a line is needed that has no credit, up to 255
-      if (credit_lines >= 8'd15) credit_words = 8'hFF;
-      else credit_words = 8'({credit_lines[3:0], 4'd0}) + ((offset != 4'd0) ? 8'(5'd16 - 5'(offset)) : 8'd0);
-      budget = i_fresh ? 3'd4 : 3'd4 - i_lines[c];
+      budget = i_fresh[c] ? 3'd4 : 3'd4 - i_lines[c];
+      if (i_credit[c] >= 8'd15) credit_words = 8'hFF;
+      else credit_words = 8'({i_credit[c][3:0], 4'd0}) + ((offset != 4'd0) ? 8'(5'd16 - 5'(offset)) : 8'd0);
       offer[c].bound = bound_offer(queued, i_desc0[c].done, credit_words);
       offer[c].cur = line_offer(offer[c].bound, offset, budget);
-      offer[c].fresh = i_fresh ? offer[c].cur : fresh_offer(offer[c].bound);
+      offer[c].fresh = i_fresh[c] ? offer[c].cur : fresh_offer(offer[c].bound);
       offer[c].som = !i_mid[c];
       offer[c].bytes = i_desc0[c].bytes;
 
-      // the message after it, once the current one ends in this flit
-      stop = 7'(offset) + 7'(offer[c].cur.words);
-      end_lines = 4'((stop + 7'd15) >> 4);
-      next_credit = credit_lines - (8'(end_lines) - ((offset != 4'd0) ? 8'd1 : 8'd0));
+      // The message after it, once the current one ends in this flit. Its credit is taken as if
+      // the current message started four more lines, the most an offer of 63 words can start, so
+      // that it does not wait for the exact count; its budget is found for every count of lines
+      // the current message could end with.
+      next_credit = (i_credit[c] >= 8'd4) ? i_credit[c] - 8'd4 : 8'd0;
       next_credit_words = (next_credit >= 8'd15) ? 8'hFF : 8'({next_credit[3:0], 4'd0});
-      next_budget = budget - 3'(end_lines);
       next_queued = i_desc1[c].exists ? i_desc1[c].words : '0;
       offer[c].next_bound = bound_offer(next_queued, i_desc1[c].done, next_credit_words);
-      offer[c].next_cur = line_offer(offer[c].next_bound, 4'd0, next_budget);
+      for (int k = 0; k <= 4; k++) next_by_budget[k] = line_offer(offer[c].next_bound, 4'd0, 3'(k));
+      stop = 7'(offset) + 7'(queued[5:0]);
+      end_lines = 3'((stop + 7'd15) >> 4);
+      offer[c].next_cur = (end_lines <= budget) ? next_by_budget[budget-end_lines] : '0;
       offer[c].next_fresh = offer[c].next_cur;
       offer[c].next_bytes = i_desc1[c].bytes;
       if (!offer[c].cur.eom) begin
@@ -121,6 +120,10 @@ module kd_pack_offer
         i_desc0[c].exists |-> MSG_WORDS_W'(i_desc0[c].words - i_pos[c]) <= MSG_WORDS_W'(MSGQ_DEPTH * 16));
     a_cur_in_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 8'(offer[c].cur.words) <= offer[c].bound.words);
+    // an offer that ends the message holds all of it, at most 63 words
+    a_end_is_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offer[c].cur.eom |-> MSG_WORDS_W'(offer[c].cur.words) == (i_desc0[c].words - i_pos[c]));
   end
 `endif
 

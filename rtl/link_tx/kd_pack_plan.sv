@@ -41,7 +41,7 @@ module kd_pack_plan
   // A pass plans one beat per cycle. After a plan is taken the next pass starts so that its
   // third beat falls on the next slot decision. A pass starts only while the link is up, so that
   // its packed end is that of the mode in force.
-  localparam int unsigned COPIES = 16;
+  localparam int unsigned COPIES = 32;
 
   logic pass_run_r;
   logic [BEAT_IDX_W-1:0] pass_beat_r;
@@ -70,7 +70,7 @@ module kd_pack_plan
     consumed_nxt = (consumed_r && !restart) || i_consume;
     restart_cnt_nxt = i_consume ? (i_consume_x8 ? 3'd4 : 3'd0) :
         ((restart_cnt_r != 3'd0) ? restart_cnt_r - 3'd1 : 3'd0);
-    run_nxt = restart || (pass_run_r && pass_beat_r != 2'd3);
+    run_nxt = !init_r && (restart || (pass_run_r && pass_beat_r != 2'd3));
     restart_pre = i_init ? 1'b0 :
         (consumed_nxt ? (restart_cnt_nxt == 3'd0) : (!run_nxt && !(var_r.has_bulk && !restart)));
     restart_ll_pre = consumed_nxt && (i_consume ? i_consume_ll : take_ll_r);
@@ -183,13 +183,21 @@ module kd_pack_plan
   end
 
   // OFFER REFRESH
-  // Computed from the bookkeeping of the variant without LL. From the third beat of a pass on, the
-  // results are used in the next flit and take its whole line budget.
+  // Computed from the bookkeeping of the variant without LL.
   logic [NC-1:0][CREDIT_W-1:0] freed_r;
   kd_class_offer_t [NC-1:0] ref_offer;
-  logic ref_fresh;
 
-  assign ref_fresh = !pass_run_r || pass_beat_r[1];
+  // Offers computed from the second beat of a pass on are used in the next flit and take its whole
+  // line budget. Known a cycle ahead, one copy per class.
+  logic [NC-1:0] fresh_copy_r;
+
+  for (genvar c = 0; c < NC; c++) begin : g_fresh
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) fresh_copy_r[c] <= 1'b1;
+      else fresh_copy_r[c] <= !run_nxt || (beat_nxt != 2'd0);
+    end
+  end
   assign o_plan_msg = var_r.msg;
 
   kd_pack_offer u_offer (
@@ -200,9 +208,8 @@ module kd_pack_plan
       .i_pos  (var_r.pos),
       .i_mid  (var_r.mid),
       .i_lines(var_r.lines),
-      .i_sent (var_r.sent),
-      .i_freed(freed_r),
-      .i_fresh(ref_fresh),
+      .i_credit(var_r.credit),
+      .i_fresh(fresh_copy_r),
       .o_offer(ref_offer)
   );
 
@@ -220,18 +227,42 @@ module kd_pack_plan
   // neither variant has placed in this pass, because the refresh follows the other's bookkeeping.
   kd_var_t next;
   kd_var_t next_ll;
-  kd_raw_beat_t raw;
-  kd_raw_beat_t raw_ll;
   logic step;
   logic step_ll;
 
-  assign step = pass_run_r;
-  assign step_ll = pass_run_r && (pass_beat_r != 2'd0);
+  // beat flags of the next cycle, registered once per variant
+  logic first_bulk_r;
+  logic first_bulk_ll_r;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step <= 1'b0;
+      first_bulk_r <= 1'b0;
+    end else begin
+      step <= run_nxt;
+      first_bulk_r <= run_nxt && (beat_nxt == 2'd0);
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_ll <= 1'b0;
+      first_bulk_ll_r <= 1'b0;
+    end else begin
+      step_ll <= run_nxt && (beat_nxt != 2'd0);
+      first_bulk_ll_r <= run_nxt && (beat_nxt == 2'd1);
+    end
+  end
 
   kd_pack_beat u_beat (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_state     (var_r),
       .i_step      (step),
-      .i_first_bulk(pass_beat_r == 2'd0),
+      .i_first_bulk(first_bulk_r),
+      .i_beat      (pass_beat_r),
       .i_words     (geo_r.words),
       .i_later     (geo_r.later),
       .i_beats_left(geo_r.left),
@@ -241,14 +272,17 @@ module kd_pack_plan
       .i_ref       (ref_offer),
       .i_ref_ok    ('1),
       .i_weights   (i_wrr_weights),
-      .o_next      (next),
-      .o_raw       (raw)
+      .i_freed     (freed_r),
+      .o_next      (next)
   );
 
   kd_pack_beat u_beat_ll (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_state     (var_ll_r),
       .i_step      (step_ll),
-      .i_first_bulk(pass_beat_r == 2'd1),
+      .i_first_bulk(first_bulk_ll_r),
+      .i_beat      (pass_beat_r),
       .i_words     (geo_ll_r.words),
       .i_later     (geo_ll_r.later),
       .i_beats_left(geo_ll_r.left),
@@ -258,8 +292,8 @@ module kd_pack_plan
       .i_ref       (ref_offer),
       .i_ref_ok    (~(var_r.touched | var_ll_r.touched)),
       .i_weights   (i_wrr_weights),
-      .o_next      (next_ll),
-      .o_raw       (raw_ll)
+      .i_freed     (freed_r),
+      .o_next      (next_ll)
   );
 
   // Start state of a new flit from the end state of the one taken
@@ -271,6 +305,7 @@ module kd_pack_plan
     r.cont_used = '0;
     r.head = 4'd1;
     r.first_open = 1'b1;
+    r.from_start = s.turn_from;
     r.has_bulk = 1'b0;
     r.touched = '0;
     r.pend.old = 1'b1;
@@ -281,18 +316,19 @@ module kd_pack_plan
       r.offer[c].cur = s.offer[c].fresh;
       r.offer[c].next_cur = s.offer[c].next_fresh;
       r.lines[c] = '0;
-      if (stale) r.hold[c] = HOLD_W'(2);
+      if (stale) r.hold[c] = HOLD_W'(REFRESH_CYCLES);
       if (fresh_credit) begin
         r.sent[c] = '0;
+        r.credit[c] = class_buf_lines(kd_class_e'(c));
         r.offer[c] = '0;
-        r.hold[c] = HOLD_W'(2);
+        r.hold[c] = HOLD_W'(REFRESH_CYCLES);
       end
     end
     return r;
   endfunction
 
   // At init the queues are empty, so no plan is lost and credit starts full. The state selects
-  // reach about 1,700 bits, so each slice of the state has its own copy of them.
+  // reach about 2,400 bits, so each slice of each variant has its own copy of them.
   localparam int unsigned VAR_W = $bits(kd_var_t);
   localparam int unsigned SLICE_W = (VAR_W + COPIES - 1) / COPIES;
 
@@ -305,9 +341,9 @@ module kd_pack_plan
   var_bits_t init_bits;
   var_bits_t var_bits_r;
   var_bits_t var_ll_bits_r;
-  logic [COPIES-1:0] restart_copy_r;
-  logic [COPIES-1:0] restart_ll_copy_r;
-  logic [COPIES-1:0] init_copy_r;
+  logic [1:0][COPIES-1:0] restart_copy_r;
+  logic [1:0][COPIES-1:0] restart_ll_copy_r;
+  logic [1:0][COPIES-1:0] init_copy_r;
 
   assign next_bits = var_bits_t'(next);
   assign next_ll_bits = var_bits_t'(next_ll);
@@ -315,40 +351,45 @@ module kd_pack_plan
   assign start_ll_bits = var_bits_t'(new_pass(next_ll, i_pack_end, 1'b1, 1'b0));
   assign init_bits = var_bits_t'(new_pass(next, i_pack_end, 1'b1, 1'b1));
 
-  for (genvar k = 0; k < COPIES; k++) begin : g_slice
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        restart_copy_r[k] <= 1'b0;
-        restart_ll_copy_r[k] <= 1'b0;
-        init_copy_r[k] <= 1'b0;
-      end else begin
-        restart_copy_r[k] <= restart_pre;
-        restart_ll_copy_r[k] <= restart_ll_pre;
-        init_copy_r[k] <= i_init;
+  for (genvar v = 0; v < 2; v++) begin : g_variant
+    for (genvar k = 0; k < COPIES; k++) begin : g_slice
+      localparam int unsigned LO = k * SLICE_W;
+      localparam int unsigned W = (LO + SLICE_W > VAR_W) ? VAR_W - LO : SLICE_W;
+      logic go;
+      logic [W-1:0] start_slice;
+      logic [W-1:0] next_slice;
+      logic [W-1:0] slice_r;
+
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          restart_copy_r[v][k] <= 1'b0;
+          restart_ll_copy_r[v][k] <= 1'b0;
+          init_copy_r[v][k] <= 1'b0;
+        end else begin
+          restart_copy_r[v][k] <= restart_pre;
+          restart_ll_copy_r[v][k] <= restart_ll_pre;
+          init_copy_r[v][k] <= i_init;
+        end
       end
-    end
 
-    localparam int unsigned LO = k * SLICE_W;
-    localparam int unsigned W = (LO + SLICE_W > VAR_W) ? VAR_W - LO : SLICE_W;
-    logic go;
-    assign go = restart_copy_r[k] && i_plan_en && !init_copy_r[k];
+      assign go = restart_copy_r[v][k] && i_plan_en && !init_copy_r[v][k];
+      assign start_slice = restart_ll_copy_r[v][k] ? start_ll_bits[LO+:W] : start_bits[LO+:W];
+      assign next_slice = (v == 0) ? next_bits[LO+:W] : next_ll_bits[LO+:W];
 
-    // kept whole, so that the per-class copies of the beat room stay apart
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        var_bits_r[LO+:W] <= '0;
-        var_ll_bits_r[LO+:W] <= '0;
-      end else if (init_copy_r[k]) begin
-        var_bits_r[LO+:W] <= init_bits[LO+:W];
-        var_ll_bits_r[LO+:W] <= init_bits[LO+:W];
-      end else if (go) begin
-        var_bits_r[LO+:W] <= restart_ll_copy_r[k] ? start_ll_bits[LO+:W] : start_bits[LO+:W];
-        var_ll_bits_r[LO+:W] <= restart_ll_copy_r[k] ? start_ll_bits[LO+:W] : start_bits[LO+:W];
-      end else begin
-        var_bits_r[LO+:W] <= next_bits[LO+:W];
-        var_ll_bits_r[LO+:W] <= next_ll_bits[LO+:W];
+      // kept whole, so that the per-class copies of the beat room stay apart
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) slice_r <= '0;
+        else if (init_copy_r[v][k]) slice_r <= init_bits[LO+:W];
+        else if (go) slice_r <= start_slice;
+        else slice_r <= next_slice;
+      end
+
+      if (v == 0) begin : g_main
+        assign var_bits_r[LO+:W] = slice_r;
+      end else begin : g_ll
+        assign var_ll_bits_r[LO+:W] = slice_r;
       end
     end
   end
@@ -411,32 +452,79 @@ module kd_pack_plan
     return p;
   endfunction
 
-  kd_raw_beat_t raw_r;
-  kd_raw_beat_t raw_ll_r;
-  logic raw_step_r;
-  logic raw_step_ll_r;
-  logic [BEAT_IDX_W-1:0] raw_beat_r;
+  // Beat of the plan from the picks of the previous cycle
+  // verilator lint_off UNUSEDSIGNAL
+  // The bookkeeping fields of the picks are not needed here.
+  function automatic kd_raw_beat_t make_raw(input kd_pick_t k);
+    kd_raw_beat_t r;
+    logic [NC-1:0] one2;
+    r = '0;
+    one2 = k.one2_other | k.one2_same;
+    r.valid = k.bulk;
+    r.first = k.first_word;
+    r.cont_words = k.cont_words;
+    for (int c = 0; c < NC; c++) if (k.cont_cls[c]) r.cont_cls = r.cont_cls | 3'(c);
+    r.s1_valid = k.bulk && (k.room != 5'd0);
+    r.s1_bulk = (k.one1 != '0);
+    r.s1_pos = k.head;
+    r.s1_words = k.room - 5'd1;
+    r.s1_len = 6'(k.room - 5'd1);
+    r.s2_bulk = (one2 != '0);
+    r.s2_later = k.later2;
+    r.s2_som = (k.one2_same != '0);
+    for (int c = 0; c < NC; c++) begin
+      if (k.one1[c]) begin
+        r.s1_cls = r.s1_cls | 3'(c);
+        r.s1_words = k.here1[c];
+        r.s1_len = k.len1[c];
+        r.s1_som = k.som[c];
+        r.s1_eom = k.eom1[c];
+        r.s1_bytes = k.bytes[c];
+        r.s2_valid = !k.fills1[c];
+        r.s2_here = k.here2[c];
+      end
+      if (one2[c]) begin
+        r.s2_cls = r.s2_cls | 3'(c);
+        if (k.one2_other[c]) r.s2_som = k.som[c];
+      end
+    end
+    return r;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   kd_plan_beat_t [FLIT_BEATS-1:0] plan_r;
   kd_plan_beat_t [FLIT_BEATS-1:0] plan_ll_r;
+  kd_plan_beat_t plan_new;
+  kd_plan_beat_t plan_ll_new;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      raw_r <= '0;
-      raw_ll_r <= '0;
-      raw_step_r <= 1'b0;
-      raw_step_ll_r <= 1'b0;
-      raw_beat_r <= '0;
-      plan_r <= '0;
-      plan_ll_r <= '0;
-    end else begin
-      raw_r <= raw;
-      raw_ll_r <= raw_ll;
-      raw_step_r <= step;
-      raw_step_ll_r <= step_ll;
-      raw_beat_r <= pass_beat_r;
-      if (raw_step_r) plan_r[raw_beat_r] <= convert(raw_r);
-      if (raw_step_ll_r) plan_ll_r[raw_beat_r] <= convert(raw_ll_r);
-      plan_ll_r[0] <= '0;
+  assign plan_new = convert(make_raw(var_r.pend));
+  assign plan_ll_new = convert(make_raw(var_ll_r.pend));
+
+  // Each beat register has its own write enable, made a cycle ahead from the pass counter
+  logic [FLIT_BEATS-1:0] plan_we_r;
+  logic [FLIT_BEATS-1:0] plan_ll_we_r;
+
+  for (genvar b = 0; b < FLIT_BEATS; b++) begin : g_plan
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        plan_we_r[b] <= 1'b0;
+        plan_ll_we_r[b] <= 1'b0;
+      end else begin
+        plan_we_r[b] <= step && (pass_beat_r == 2'(b));
+        plan_ll_we_r[b] <= step_ll && (pass_beat_r == 2'(b));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        plan_r[b] <= '0;
+        plan_ll_r[b] <= '0;
+      end else begin
+        if (plan_we_r[b]) plan_r[b] <= plan_new;
+        if (b == 0) plan_ll_r[b] <= '0;
+        else if (plan_ll_we_r[b]) plan_ll_r[b] <= plan_ll_new;
+      end
     end
   end
 
@@ -468,7 +556,7 @@ module kd_pack_plan
       step && pass_beat_r == 2'd0 |-> !var_r.cont_valid);
   a_single_header_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      raw.s2_valid |-> raw.s1_valid && raw.s1_bulk);
+      var_r.pend.valid && (var_r.pend.one2_other | var_r.pend.one2_same) != '0 |-> var_r.pend.one1 != '0);
 `endif
 
 endmodule
