@@ -59,6 +59,7 @@ module kd_fv_rx_msgbuf
   logic [1:0] beat_r;  // beat within the delivered flit
   logic [2:0] flit_lines_r;  // lines closed by this flit so far
   logic [CREDIT_CW-1:0] credit_used_r;  // lines started and not yet freed
+  logic [IDX_W-1:0] lines_read_r;  // lines read from the RAM, which frees them
   logic [IDX_W-1:0] lines_closed_r;
   logic [IDX_W-1:0] lines_out_r;
   logic probe_first_r;  // the probe starts its message
@@ -77,8 +78,10 @@ module kd_fv_rx_msgbuf
   logic probe_last_nxt;
   logic [1:0] probe_bytes_nxt;
   logic out_pop;
+  logic read_issue;
 
   assign out_pop = line_valid && i_line_ready;
+  assign read_issue = dut.ram_rd_en;
 
   always_comb begin
     logic [4:0] lo;
@@ -130,7 +133,7 @@ module kd_fv_rx_msgbuf
     end
     if (beat_words > 5'd16) frag_ok = 1'b0;
     if ((beat_r == '0 ? 3'd0 : flit_lines_r) + closes > 3'(MAX_LINES_PER_FLIT)) frag_ok = 1'b0;
-    if (32'(credit_used_r) + 32'(starts) - 32'(out_pop) > DEPTH) frag_ok = 1'b0;
+    if (32'(credit_used_r) + 32'(starts) - 32'(read_issue) > DEPTH) frag_ok = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -143,6 +146,7 @@ module kd_fv_rx_msgbuf
       credit_used_r  <= '0;
       lines_closed_r <= '0;
       lines_out_r    <= '0;
+      lines_read_r   <= '0;
       probe_first_r  <= 1'b0;
       probe_last_r   <= 1'b0;
       probe_bytes_r  <= '0;
@@ -150,9 +154,10 @@ module kd_fv_rx_msgbuf
       in_index_r     <= in_index_nxt;
       msg_pos_r      <= msg_pos_nxt;
       msg_open_r     <= msg_open_nxt;
-      credit_used_r  <= credit_used_r + CREDIT_CW'(starts) - CREDIT_CW'(out_pop);
+      credit_used_r  <= credit_used_r + CREDIT_CW'(starts) - CREDIT_CW'(read_issue);
       lines_closed_r <= lines_closed_r + IDX_W'(closes);
       lines_out_r    <= lines_out_r + IDX_W'(out_pop);
+      lines_read_r   <= lines_read_r + IDX_W'(read_issue);
       probe_first_r  <= probe_first_nxt;
       probe_last_r   <= probe_last_nxt;
       probe_bytes_r  <= probe_bytes_nxt;
@@ -313,7 +318,8 @@ module kd_fv_rx_msgbuf
         (32'(dut.wq_count_r) <= WQ_DEPTH) && (32'(dut.wq_rd_r) < WQ_DEPTH) &&
         (dut.wq_wr_r == QW'(qsum)) &&
         (IDX_W'(lines_closed_r - lines_out_r) == IDX_W'(held)) &&
-        (32'(credit_used_r) == held + 32'(dut.open_off_r != '0)) &&
+        (32'(credit_used_r) == 32'(dut.ram_count_r) + 32'(dut.wq_count_r) + 32'(dut.open_off_r != '0)) &&
+        (IDX_W'(lines_read_r - lines_out_r) == IDX_W'(32'(dut.u_out_fifo.count_r) + 32'(dut.read_busy_r))) &&
         (dut.open_off_r == msg_pos_r) && (dut.open_off_r == '0 || msg_open_r) &&
         (!dut.open_som_r || dut.open_off_r != '0) &&
         (32'(dut.u_out_fifo.count_r) + 32'(dut.read_busy_r) <= OUT_DEPTH);
@@ -346,7 +352,7 @@ module kd_fv_rx_msgbuf
   a_line_progress :
   assert property (@(posedge i_clk) !i_rst_n || 32'(stall_r) <= STALL_MAX);
   a_freed_count :
-  assert property (@(posedge i_clk) !i_rst_n || freed_count == CREDIT_W'(lines_out_r));
+  assert property (@(posedge i_clk) !i_rst_n || freed_count == CREDIT_W'(lines_read_r));
   a_inv_store :
   assert property (@(posedge i_clk) !i_rst_n || i_init || inv_store_ok);
   a_inv_count :
@@ -375,7 +381,7 @@ module kd_fv_rx_msgbuf
   a_line_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(stall_r) <= STALL_MAX);
   a_freed_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) freed_count == CREDIT_W'(lines_out_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freed_count == CREDIT_W'(lines_read_r));
   a_inv_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init) inv_store_ok);
   a_inv_count :

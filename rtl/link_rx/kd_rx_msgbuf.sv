@@ -20,7 +20,7 @@ module kd_rx_msgbuf
     input  logic     i_line_ready,
     output kd_line_t o_line,
 
-    // cumulative lines handed out, mod 256
+    // cumulative lines read from the RAM, mod 256
     output logic [CREDIT_W-1:0] o_freed_count
 );
 
@@ -299,22 +299,22 @@ module kd_rx_msgbuf
   assign o_line = kd_line_t'(out_data);
 
   // FREED LINES
+  // A line is freed when its RAM read is issued. The read in flight and the output FIFO hold it
+  // outside the RAM, so credit covers the RAM and the write queue alone.
   logic [CREDIT_W-1:0] freed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) freed_r <= '0;
-    else if (out_pop) freed_r <= freed_r + 1'b1;
+    else if (ram_rd_en) freed_r <= freed_r + 1'b1;
   end
 
   assign o_freed_count = freed_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Lines held: open line, write queue, RAM, read in flight and output FIFO.
-  // Credits at the sender keep this within the buffer.
+  // Lines held on credit: open line, write queue and RAM
   logic [31:0] lines_held;
-  assign lines_held = 32'(open_off_r != '0) + 32'(wq_count_r) + 32'(ram_count_r) +
-      32'(read_busy_r) + 32'(out_count);
+  assign lines_held = 32'(open_off_r != '0) + 32'(wq_count_r) + 32'(ram_count_r);
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lines_held <= DEPTH);
