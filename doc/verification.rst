@@ -45,7 +45,7 @@ Unit tests
    * - ``link_tx_packer``, ``link_tx_retry``
      - ``kd_link_tx``
      - flit tiling and packer rules, efficiency with 1,024-byte messages, WRR shares, LL take latency,
-       credit reports; NAK mid-window, NAK of the oldest flit at wrap, NAK during a replay, timeout replay,
+       credit reports and their ties, short messages of one class behind a continued segment; NAK mid-window, NAK of the oldest flit at wrap, NAK during a replay, timeout replay,
        full window, DR1 and DR9 replays, the protocol-model counterexamples
    * - ``link_rx_unpack``, ``link_rx_msgbuf``
      - ``kd_link_rx``
@@ -84,7 +84,8 @@ Top-level tests
      - firmware mode and width switches under traffic
      - no bulk loss, at most 256 cycles without payload per switch, both ends agree
    * - ``stream_goodput``
-     - stream goodput, 1,024-byte packets, 16 parity, errors in every codeword
+     - stream goodput, 1,024-byte packets, 16 parity, errors in every codeword; prints the credit loop of
+       one channel by stage and the slot space with four
      - at least 97% of 207.36 Gb/s, zero replays
    * - ``replay_goodput``
      - one uncorrectable flit per 1,000, 8 parity, ``PHY_DLY=32``

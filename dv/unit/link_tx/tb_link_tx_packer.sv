@@ -260,7 +260,10 @@ module tb_link_tx_packer;
       local_ack_valid <= 1'b0;
       nak_pending <= 1'b0;
     end else begin
-      if (($urandom % 3) == 0) begin
+      if (tie_bump) begin
+        freed_count[tie_class] <= freed_count[tie_class] + 8'd2;
+        freed_count[tie_class+1] <= freed_count[tie_class+1] + 8'd2;
+      end else if (!credit_manual && ($urandom % 3) == 0) begin
         int c;
         c = $urandom % NC;
         freed_count[c] <= freed_count[c] + 8'($urandom % 3);
@@ -271,6 +274,24 @@ module tb_link_tx_packer;
       end
       if (nak_sent) nak_pending <= 1'b0;
       else if (($urandom % 200) == 0) nak_pending <= 1'b1;
+    end
+  end
+
+  // CREDIT REPORT TIES
+  // Two classes get the same number of freed lines right after a flit's last beat; the next report
+  // of either must name the lower class.
+  logic credit_manual;
+  logic tie_armed;
+  logic tie_bump;
+  int tie_class;
+  int tie_first;
+  logic [NC-1:0][CREDIT_W-1:0] reported;
+
+  always @(posedge clk) begin
+    tie_bump <= 1'b0;
+    if (rst_n && tie_armed && beat_valid && beat_idx == 2'd3) begin
+      tie_bump  <= 1'b1;
+      tie_armed <= 1'b0;
     end
   end
 
@@ -351,6 +372,7 @@ module tb_link_tx_packer;
   longint data_bytes = 0;
   longint slot_bytes = 0;
   int pad_nulls = 0;
+  int cont_pair_beats = 0;  // beats where a continued segment and one more fragment of its class meet
   int expect_switch_at = -1;
   kd_mode_t expect_mode;
   kd_mode_t tx_mode_at_ctrl;
@@ -367,6 +389,7 @@ module tb_link_tx_packer;
     int pos;
     int hdrs_in_beat[4];
     int frags_in_beat[4][NC];  // data fragments of a class, a continued segment included
+    bit cont_in_beat[4][NC];  // one of them continues a segment from an earlier beat
     int lines_in_flit[NC];
     int nsegs;
     bit pad_seen;
@@ -379,6 +402,10 @@ module tb_link_tx_packer;
     if (h.ftype == FT_RSVD) fail("reserved flit type");
     for (int c = 0; c < NC; c++) hdrs_since_class[c]++;
     hdrs_since_class[h.credit_class] = 0;
+    reported[h.credit_class] = h.credit_count;
+    if (tie_first < 0 && !tie_armed && !tie_bump && (int'(h.credit_class) == tie_class ||
+        int'(h.credit_class) == tie_class + 1) && h.credit_count == freed_count[h.credit_class])
+      tie_first = int'(h.credit_class);
     for (int c = 0; c < NC; c++)
     if (hdrs_since_class[c] > max_hdr_gap) max_hdr_gap = hdrs_since_class[c];
 
@@ -452,7 +479,10 @@ module tb_link_tx_packer;
     // walk the bulk area
     for (int b = 0; b < 4; b++) begin
       hdrs_in_beat[b] = 0;
-      for (int c = 0; c < NC; c++) frags_in_beat[b][c] = 0;
+      for (int c = 0; c < NC; c++) begin
+        frags_in_beat[b][c] = 0;
+        cont_in_beat[b][c]  = 0;
+      end
     end
     for (int c = 0; c < NC; c++) lines_in_flit[c] = 0;
     pos = first;
@@ -481,7 +511,10 @@ module tb_link_tx_packer;
         words = (bytes + 3) / 4;
         nsegs++;
         hdrs_in_beat[pos/16]++;
-        for (int b = (pos + 1) / 16; b <= (pos + words) / 16 && b < 4; b++) frags_in_beat[b][c]++;
+        for (int b = (pos + 1) / 16; b <= (pos + words) / 16 && b < 4; b++) begin
+          frags_in_beat[b][c]++;
+          if (b > pos / 16) cont_in_beat[b][c] = 1;
+        end
         if (h.ftype != FT_PAYLOAD) fail("bulk segment in a flit that is not payload");
         if (bytes == 0 || bytes > 244) fail("bulk segment length");
         if (!s.eom && (bytes % 4) != 0) fail("partial word without EOM");
@@ -542,9 +575,11 @@ module tb_link_tx_packer;
         fail($sformatf("%0d headers in beat %0d", hdrs_in_beat[b], b));
         if (errors < 3) for (int w = 0; w < 64; w++) $display("  word %0d %08x", w, flit[w]);
       end
-      for (int c = 0; c < NC; c++)
-      if (frags_in_beat[b][c] > 2)
-        fail($sformatf("%0d fragments of class %0d in beat %0d", frags_in_beat[b][c], c, b));
+      for (int c = 0; c < NC; c++) begin
+        if (frags_in_beat[b][c] > 2)
+          fail($sformatf("%0d fragments of class %0d in beat %0d", frags_in_beat[b][c], c, b));
+        if (frags_in_beat[b][c] == 2 && cont_in_beat[b][c]) cont_pair_beats++;
+      end
     end
     for (int c = 0; c < NC; c++)
     if (lines_in_flit[c] > 4) fail($sformatf("class %0d wrote %0d lines", c, lines_in_flit[c]));
@@ -694,6 +729,10 @@ module tb_link_tx_packer;
     hold_pct = 0;
     ack_pct = 100;
     quiet = 0;
+    credit_manual = 1'b0;
+    tie_armed = 1'b0;
+    tie_class = 0;
+    tie_first = -1;
     traffic('0, 64, 64);
     tx_en = 1'b0;
     init = 1'b0;
@@ -794,7 +833,60 @@ module tb_link_tx_packer;
       repeat (6000) @(posedge clk);
       drain();
 
-      // 6. abort and restart keeps the queues consistent
+      // 6. short messages of one class: the continued segment, the end of the message and the next
+      // message compete for the two fragments of the class in a beat
+      do_reset();
+      traffic(8'b0001_0000, 4, 120);
+      gap_pct = 0;
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      cont_pair_beats = 0;
+      repeat (5000) @(posedge clk);
+      drain();
+      $display("beats with a continued segment and a second fragment of its class: %0d", cont_pair_beats);
+      if (cont_pair_beats == 0) fail("the two-fragment rule never applied to a continued segment");
+
+      // 7. ties in the credit report
+      begin
+        int upper_first;
+        int trials;
+        upper_first = 0;
+        trials = 0;
+        traffic('0, 64, 64);
+        credit_manual = 1'b1;
+        for (int t = 0; t < 32; t++) begin
+          int n;
+          // wait until every class is reported as freed
+          n = 0;
+          while (n < 200 && reported != freed_count) begin
+            @(posedge clk);
+            n++;
+          end
+          if (reported != freed_count) fail("freed lines stay unreported while no line is freed");
+          repeat (8) @(posedge clk);
+          tie_class = 2 * (t % 4);
+          tie_first = -1;
+          tie_armed <= 1'b1;
+          n = 0;
+          while (n < 200 && tie_first < 0) begin
+            @(posedge clk);
+            n++;
+          end
+          if (tie_first < 0) fail("tied classes not reported");
+          else begin
+            trials++;
+            if (tie_first != tie_class) upper_first++;
+          end
+        end
+        $display("credit report ties: the upper class went first in %0d of %0d trials", upper_first,
+                 trials);
+        // a round-robin refresh may name the upper class first, but not in most trials
+        if (upper_first * 4 > trials) fail("a credit report tie went to the upper class");
+        credit_manual = 1'b0;
+      end
+
+      // 8. abort and restart keeps the queues consistent
+      gap_pct = 10;
       traffic('1, 1, 300);
       repeat (3000) @(posedge clk);
       abort <= 1'b1;
