@@ -127,6 +127,36 @@ Latency budgets
    * - stream credit loop, ``PHY_DLY=32``, every codeword on the slow path
      - 150, which 8 KiB at 54 bytes per cycle covers
 
+The stream credit loop is counted per receive line, from the cycle the packer takes its credit to the
+cycle the packer holds the credit again. ``stream_goodput`` prints each stage with its worst and mean for
+stream channel 0 in the one-channel window.
+
+.. list-table:: Stream credit loop at ``PHY_DLY=32``, in cycles
+   :header-rows: 1
+
+   * - stage, from the previous one
+     - budget
+   * - credit taken at placement
+     - 0
+   * - beat carrying the last word of the line on the pins
+     - 5
+   * - decoder status of its flit
+     - 63: channel 32, last beat 3, slow path 28
+   * - line written into the receive buffer RAM
+     - 2
+   * - line read from the RAM, which frees it
+     - 1
+   * - freed count in the report counter
+     - 1
+   * - header carrying the count on the peer's pins
+     - 8: slot wait 4, to the pins 4
+   * - that header passes its check at the transmitter
+     - 63
+   * - credit back in the packer's plan state
+     - 1
+   * - whole loop
+     - 144, leaving 6 of the 150
+
 Memories
 --------
 

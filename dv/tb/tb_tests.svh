@@ -2,6 +2,7 @@
 class kd_tests;
   kd_env env;
   kd_rng rng;
+  static int probe_phase;  // window of the credit loop and slot space probes in tb_top
 
   function new(kd_env env);
     this.env = env;
@@ -407,11 +408,15 @@ class kd_tests;
       if (k == 1) env.src[0].dest_mask = 4'hF;
       env.cycles(3000);
       env.sink[1].window_start();
+      probe_phase = k + 1;
       env.cycles(12000);
+      probe_phase = 0;
       env.sink[1].window_stop();
       rate[k] = env.sink[1].window_rate();
     end
     finish_traffic(1, 1, 1);
+    probe_phase = 3;
+    env.cycles(2);
     expect_no_replays("stream_goodput");
     for (int k = 0; k < 2; k++) begin
       pct = 100.0 * rate[k] / 54.0;

@@ -146,6 +146,8 @@ module tb_top;
     );
   end
 
+  `include "tb_credit_loop.svh"
+
   // TEST
   initial begin
     kd_tb_pkg::kd_env env;
