@@ -11,9 +11,11 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants/mutants.tsv"
+MAX_WAIVED = 2
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -113,7 +115,7 @@ def draw(args):
     print(f"drew {len(picked)} rows for {args.unit}")
 
 
-def apply_and_run(row, jobs_per_run):
+def apply_and_run(row, build_jobs):
     work = os.path.join(ROOT, "build", "mutants", f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv", "scripts"):
@@ -123,7 +125,7 @@ def apply_and_run(row, jobs_per_run):
         lines = handle.read().split("\n")
     hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not hits:
-        return row, "GONE", "line no longer in the file"
+        return row, "GONE", "line no longer in the file: the row leaves the table and a new one is drawn"
     index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -131,7 +133,7 @@ def apply_and_run(row, jobs_per_run):
         handle.write("\n".join(lines))
     result = subprocess.run(
         [sys.executable, os.path.join(work, "scripts", "run_tests.py"), "--root", work,
-         "--test", row["test"], "--jobs", "1", "--build-jobs", str(jobs_per_run), "--known", "/dev/null"],
+         "--test", row["test"], "--jobs", "1", "--build-jobs", str(build_jobs), "--known", "/dev/null"],
         capture_output=True, text=True)
     output = result.stdout
     if "build failed" in output:
@@ -154,17 +156,37 @@ def run(args):
         print("no mutant rows enabled")
         print("0 passed, 1 failed")
         return 1
+    if not args.unit:
+        left_out = [r["id"] for r in read_table() if r["unit"] not in enabled]
+        if left_out:
+            print(f"NOT RUN  mutants {' '.join(left_out)}: their units are not in dv/mutants/enabled.list")
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, note in pool.map(lambda r: apply_and_run(r, 1), rows):
+        for row, status, note, seconds in pool.map(lambda r: timed(apply_and_run, r, args.build_jobs), rows):
             ok = status == "KILLED" or (status == "SURVIVED" and bool(row["waiver"]))
             passed += int(ok)
             failed += int(not ok)
             print(f"{status:8s} mutant {row['id']:>3} {row['unit']} {row['file']}:{row['line']} "
-                  f"by {row['test']} {note}{' waived: ' + row['waiver'] if row['waiver'] else ''}",
-                  flush=True)
+                  f"by {row['test']} ({seconds:.0f} s) {note}"
+                  f"{' waived: ' + row['waiver'] if row['waiver'] else ''}", flush=True)
+
+    # A waiver that is not an equivalence proof counts against the limit of two
+    waived = [r["id"] for r in read_table() if r["waiver"] and not is_proof(r["waiver"])]
+    print(f"waived mutants: {' '.join(waived) or 'none'} ({len(waived)} of at most {MAX_WAIVED})")
+    if len(waived) > MAX_WAIVED:
+        print(f"more than {MAX_WAIVED} mutants are waived")
+        failed += 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def is_proof(text):
+    return text.startswith("equivalent") and "proved by" in text
+
+
+def timed(function, *args):
+    start = time.time()
+    return (*function(*args), time.time() - start)
 
 
 def equiv(args):
@@ -188,11 +210,24 @@ def equiv(args):
     script = ""
     for side in ("gold", "gate"):
         script += (f"[{side}]\nread_slang -D SYNTHESIS --ignore-assertions {others} {side}.sv --top {args.top}\n"
-                   f"prep -top {args.top}\n\n")
+                   f"prep -top {args.top}\n")
+        # Registers loaded alike in several submodules become one, so that a fault masked by a
+        # mode register of the enclosing module can be proved at its boundary
+        if args.merge:
+            script += "flatten\nopt_merge -share_all\nopt_clean\n"
+        script += "\n"
+    if args.nomatch:
+        script += f"[match {args.top}]\n"
+        for pattern in args.nomatch:
+            script += f"gold-nomatch {pattern}\ngate-nomatch {pattern}\n"
+        script += "\n"
+    # Yosys sat settles most partitions at once; the rest go to SymbiYosys
+    script += f"[strategy sat]\nuse sat\ndepth {args.depth}\n\n"
     script += f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n"
     with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         handle.write(script)
-    result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
+    result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", "mutant.eqy"], cwd=work, capture_output=True,
+                            text=True)
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
     print(f"mutant {row['id']}: {'proved equivalent' if proved else 'not proved equivalent'} by eqy")
     return 0 if proved else 1
@@ -209,12 +244,16 @@ def main():
     p_draw.add_argument("files", nargs="+")
     p_run = sub.add_parser("run")
     p_run.add_argument("--unit", default="")
-    p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--jobs", type=int, default=4, help="mutant copies built and run side by side")
+    p_run.add_argument("--build-jobs", type=int, default=2, help="C++ build jobs of each copy")
     p_equiv = sub.add_parser("equiv", help="prove a survivor equivalent with eqy")
     p_equiv.add_argument("id", type=int)
     p_equiv.add_argument("--top", required=True)
     p_equiv.add_argument("--depth", type=int, default=4)
+    p_equiv.add_argument("--jobs", type=int, default=2)
     p_equiv.add_argument("--files", nargs="*", default=[], help="other sources the module needs, packages first")
+    p_equiv.add_argument("--merge", action="store_true", help="flatten and merge identical registers")
+    p_equiv.add_argument("--nomatch", nargs="*", default=[], help="nets eqy must not match between the designs")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "equiv": equiv}[args.cmd](args)
 
