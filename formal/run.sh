@@ -1,10 +1,13 @@
 #!/usr/bin/env bash
-# Usage: formal/run.sh [proof ...]   (default: every folder in formal/)
+# Usage: formal/run.sh [folder ...]   (default: every folder in formal/)
 set -u
 
 ROOT="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 BUILD="${ROOT}/build/formal"
 JOBS="${FORMAL_JOBS:-2}"
+PARALLEL="${FORMAL_PARALLEL:-$(( ($(nproc) + JOBS - 1) / JOBS ))}"
+# A proof still running after LIMIT seconds is stopped and fails
+LIMIT="${FORMAL_TIME_LIMIT:-2400}"
 # yosys-abc can hang on a long TMPDIR
 export TMPDIR="${TMPDIR:-/tmp}"
 
@@ -15,50 +18,80 @@ fail() {
 }
 
 # Tools: a missing one fails the run
-for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do
+for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout nproc; do
   command -v "${tool}" >/dev/null 2>&1 || fail "${tool} not found on PATH"
 done
 
+# Every .sby file in every folder of formal/, or the named folders
 if [ "$#" -gt 0 ]; then
-  proofs=("$@")
+  folders=("$@")
 else
-  proofs=()
+  folders=()
   for dir in "${ROOT}"/formal/*/; do
-    proofs+=("$(basename "${dir}")")
+    folders+=("$(basename "${dir}")")
   done
 fi
-[ "${#proofs[@]}" -gt 0 ] || fail "no proofs found"
+[ "${#folders[@]}" -gt 0 ] || fail "no proofs found"
+
+proofs=()
+for folder in "${folders[@]}"; do
+  found=0
+  for sbyfile in "${ROOT}/formal/${folder}"/*.sby; do
+    [ -f "${sbyfile}" ] || continue
+    proofs+=("${folder}/$(basename "${sbyfile}" .sby)")
+    found=1
+  done
+  # a folder without a .sby file fails below
+  [ "${found}" -eq 1 ] || proofs+=("${folder}/${folder}")
+done
 
 mkdir -p "${BUILD}"
 
-# One proof: all tasks of formal/<name>/<name>.sby, log in build/formal/<name>.log
+# One proof: all tasks of formal/<folder>/<name>.sby, log in build/formal/<name>.log
 run_proof() {
-  local name="$1"
-  local dir="${ROOT}/formal/${name}"
+  local folder="${1%%/*}"
+  local name="${1##*/}"
+  local dir="${ROOT}/formal/${folder}"
   local log="${BUILD}/${name}.log"
   rm -rf "${BUILD:?}/${name}" "${BUILD:?}/${name}"_*
   [ -f "${dir}/${name}.sby" ] || { echo "missing ${dir}/${name}.sby" >"${log}"; return 1; }
-  (cd "${dir}" && sby -f -j "${JOBS}" "${name}.sby" --prefix "${BUILD}/${name}") >"${log}" 2>&1
+  (cd "${dir}" && timeout "${LIMIT}" sby -f -j "${JOBS}" "${name}.sby" --prefix "${BUILD}/${name}") >"${log}" 2>&1
 }
 
-for name in "${proofs[@]}"; do
-  echo "formal: ${name}"
-  run_proof "${name}"
+# Proofs run side by side, PARALLEL at a time, each with JOBS solver processes
+start=$(date +%s)
+running=0
+for proof in "${proofs[@]}"; do
+  if [ "${running}" -ge "${PARALLEL}" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  echo "formal: ${proof}"
+  run_proof "${proof}" &
+  running=$((running + 1))
 done
+wait
+echo "formal: all proofs ran in $(($(date +%s) - start)) s"
 
 # RESULTS
 # Every task must report DONE (PASS); a prove task must also name a full proof.
 status=0
 printf '%-10s %-10s %-7s %-6s %-8s %s\n' proof task mode depth result seconds
-for name in "${proofs[@]}"; do
-  sbyfile="${ROOT}/formal/${name}/${name}.sby"
+for proof in "${proofs[@]}"; do
+  name="${proof##*/}"
+  sbyfile="${ROOT}/formal/${proof}.sby"
   log="${BUILD}/${name}.log"
   if [ ! -f "${sbyfile}" ]; then
     printf '%-10s %-10s %-7s %-6s %-8s %s\n' "${name}" - - - MISSING -
     status=1
     continue
   fi
-  tasks=$(awk '/^\[tasks\]/{t=1;next} /^\[/{t=0} t && NF {print $1}' "${sbyfile}")
+  # a task line is "name tag ..." or "name name ... : tag ..."
+  tasks=$(awk '/^\[tasks\]/{t=1;next} /^\[/{t=0}
+    t && NF && $1 !~ /^#/ {
+      if (index($0, ":")) { split($0, half, ":"); n = split(half[1], names, " "); for (i = 1; i <= n; i++) print names[i] }
+      else print $1
+    }' "${sbyfile}")
   [ -n "${tasks}" ] || tasks="-"
   for task in ${tasks}; do
     if [ "${task}" = "-" ]; then
