@@ -4,12 +4,17 @@ SEED      ?= 1
 PHY_DLY   ?= 8
 UNIT      ?= kd_adapter
 JOBS      ?= $(shell nproc)
+BUILD_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
+MUTANT_BUILD_JOBS ?= 2
+FORMAL_JOBS ?= 2
+FORMAL_PARALLEL ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 TOP_LIST  := rtl/kd_adapter.f
 PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model formal synth pnr mutants clean
+.PHONY: all lint test coverage elab model formal synth pnr mutants clean
 
 all: lint test elab
 
@@ -17,17 +22,23 @@ lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_LIST) --top-module kd_adapter
 	slang --quiet -f $(TOP_LIST) --top kd_adapter
 
+# Every test is built with coverage on, so make coverage reads the files of the last full run
 test:
-	$(PYTHON) scripts/run_tests.py --seed $(SEED) --phy-dly $(PHY_DLY) --jobs $(JOBS) $(if $(TEST),--test $(TEST))
+	$(PYTHON) scripts/run_tests.py --coverage --seed $(SEED) --phy-dly $(PHY_DLY) --jobs $(JOBS) \
+	  --build-jobs $(BUILD_JOBS) $(if $(TEST),--test $(TEST))
+
+coverage:
+	$(PYTHON) scripts/coverage.py
 
 elab:
+	@mkdir -p build
 	yosys -q -l build/elab.log -s syn/elab.ys
 
 model:
 	bash model/run.sh
 
 formal:
-	bash formal/run.sh
+	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_PARALLEL=$(FORMAL_PARALLEL) bash formal/run.sh
 
 synth:
 	bash syn/run_synth.sh $(UNIT)
@@ -36,7 +47,7 @@ pnr:
 	bash syn/run_pnr.sh $(UNIT)
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS)
 
 clean:
 	rm -rf build

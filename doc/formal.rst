@@ -4,11 +4,16 @@ Formal proofs
 We prove with SymbiYosys, at small sizes, the properties that random simulation misses most easily:
 ordering, nothing lost or duplicated, the ack window rule, and the replay start after a NAK. Each proof
 has a harness ``formal/<name>/kd_fv_<name>.sv`` that instantiates one unit, models its environment and
-states the properties, and a ``formal/<name>/<name>.sby`` file. ``make formal`` runs ``formal/run.sh``,
-which runs the proofs one after another, each with at most ``FORMAL_JOBS`` solver processes (2 by default)
-and its work folders in ``build/formal/``. It prints one line per task and fails unless every task reports
-PASS. A missing ``sby``, Yosys, ``yosys-abc``, yices or bitwuzla fails the run, and so do a failed,
-unknown, timed-out, errored or unparsed task and a prove task whose log does not name a full proof.
+states the properties, and a ``formal/<name>/<name>.sby`` file.
+
+``make formal`` runs ``formal/run.sh`` in CI. It runs every ``.sby`` file in every folder of ``formal/``, so a
+new proof joins the run by adding its folder. Proofs run side by side, ``FORMAL_PARALLEL`` at a time
+(half the cores by default), each with at most ``FORMAL_JOBS`` tasks at once (2 by default) and its work
+folders in ``build/formal/``. The runner prints one line per task with its mode, depth, result and time,
+and fails unless every task reports PASS. A missing ``sby``, Yosys, ``yosys-abc``, yices or bitwuzla
+fails the run, and so do a folder without a ``.sby`` file, a failed, unknown, timed-out, errored or
+unparsed task, and a prove task whose log does not name a full proof. A proof still running after
+``FORMAL_TIME_LIMIT`` seconds (2,400 by default) is stopped, and its unfinished tasks fail as unparsed.
 
 Method
 ------

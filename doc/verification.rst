@@ -123,17 +123,57 @@ Top-level tests
      - link-down and link-up under traffic
      - SLVERR, stream ``tuser`` on cut packets, aborted LL verdicts, R4
 
-Cover points
-------------
+Coverage
+--------
 
-The scoreboard and the assertions count these; a run reports each that was never hit.
+``make test`` builds every testbench once with line and covergroup coverage on (Verilator
+``--coverage-line --coverage-user``) and each run writes its own coverage file. ``make coverage`` then merges
+the files of the last full ``make test`` run with ``verilator_coverage``, so nothing is built or run twice. It
+fails when that run is missing, when a test that passed left no file, or when a figure is below its target.
+A test that failed leaves no file, and the report names it.
 
-- Flit types idle, payload and control; LL present with and without bulk in words 1 to 15.
-- Replay started by NAK, by timeout, and by a NAK during a replay; sequence wrap with a full window.
-- Decoder outcomes clean, fast path, slow path and uncorrectable in every mode.
-- LL verdict reasons 0 to 3, final copies, hidden and spurious messages.
-- Mode switch in each direction of slot space, width switch, lane repair, retrain, link-down.
-- AXI SLVERR on link-down, stream ``tuser`` on a cut packet.
+Line and branch figures count the files under ``rtl/`` only, never the testbenches, and are taken by
+``lcov`` from the merged data. Verilator counts a branch for each arm of an ``if`` or ``case`` and each block
+of a line. The target is 90% of lines and 90% of branches. Exclusions are listed in
+``dv/coverage_waivers.txt``, one per line, as a kind (``file`` or ``lines``), a pattern and the reason, and
+the report prints each of them.
+
+The cover points of the test plan are covergroups in ``dv/tb/tb_cover.svh``, which ``tb_top`` includes.
+Verilator's ``get_coverage()`` returns 0, so ``make coverage`` reads the bins from the coverage data and
+names every bin that no run hit. Any missed bin fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - sampled on
+     - bins
+   * - ``kd_cg_flit``
+     - beat 0 of every transmitted flit
+     - FEC mode, width and their cross; flit type idle, payload and control, crossed with LL present
+   * - ``kd_cg_decoder``
+     - every decoder status
+     - clean in each mode; 1 or 2 errors (fast path), more than 4 (slow path) and uncorrectable at 8 and
+       16 parity
+   * - ``kd_cg_verdict``
+     - the LL output ports
+     - verdict reasons commit, corrected, bad and aborted; a final copy; a hidden message
+   * - ``kd_cg_lane_error``
+     - the lane model
+     - random symbols, bursts, uncorrectable flits, stuck lane, skew, reversal, sideband corruption, and each
+       aimed fault (fail, header, whole flit, beat 0, LL-present bit, descriptor)
+   * - ``kd_cg_corner``
+     - the retry controller, link events and the ports
+     - a NAK for the oldest flit while the window spans the sequence wrap, an LL flit resent by a replay, a
+       replay while a mode switch runs, a spare lane brought in while the link is up, an aimed header fault,
+       a timeout replay; a replay by NAK, a NAK during a replay, a full window across the wrap, mode
+       switches to more and to less slot space, both width switches, retrain, link-down, SLVERR and a cut
+       stream packet
+
+Bursts, stuck lanes, skew, reversal, random symbols and sideband corruption are sampled from the lane model
+at the end of a run, as enabled faults in a run that carried flits, because the lane model keeps no record
+per fault. A decoder status with 3 or 4 errors can take either path and is not sampled. Spurious LL
+messages (an LL-present bit set by an error) have no bin yet.
 
 Protocol models
 ---------------
@@ -146,22 +186,42 @@ Mutants
 Thirty one-line RTL faults are drawn once by ``scripts/mutants.py`` with ``shuf`` across the units, half in
 control logic, each with an operator from a fixed list, and kept in ``dv/mutants/mutants.tsv`` as old text,
 new text and the test that catches it. They are deliberate test bugs and are applied to a copy of the tree,
-never to the product. The rows of a unit join ``make mutants`` (and so CI) once its own tests pass and its
-rows are killed, proved equivalent or waived; those units are named in ``dv/mutants/enabled.list``, and the
-units still outside are in ``known_issues.rst``. A build error or a wall-clock time-out is not a kill; the
-testbench's cycle watchdog is.
+never to the product. Every unit is named in ``dv/mutants/enabled.list``, so ``make mutants`` and CI run all
+30 rows. The copies are built and run side by side (``MUTANT_JOBS`` copies at once, each with
+``MUTANT_BUILD_JOBS`` C++ build jobs). Each copy runs its row's test with no known-failure list.
+
+A row is killed when its test fails. A build error (NOBUILD) or a wall-clock time-out (TIMEOUT) is not a kill
+and fails the run, while the testbench's cycle watchdog is a kill. A row whose old text is no longer in its
+file is reported as GONE and fails the run, because the row must leave the table and a new row must be
+drawn. The runner also fails when more than two survivors are waived.
 
 A survivor gets a new test, or is proved equivalent with ``scripts/mutants.py equiv`` (eqy on the mutated
-module against the original), or is waived with a reason in the table's last column; at most two are
-waived. Mutant 10 (a replication width in ``kd_ll_port``) is proved equivalent by eqy. Mutant 13 (one more
-pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a beat, which the
-segment rules exclude) is waived. Mutant 3 (in ``kd_rs_enc``) is waived too: it changes only parity symbols
-8 to 15 in the 8-parity and FEC-off modes, which ``kd_tx_fec`` never writes into the flit, but eqy compares
-the parity nets inside and could not prove it.
+module against the original, Yosys ``sat`` first and SymbiYosys for the rest), or is waived with a reason in
+the table's last column. A waiver text that starts with "equivalent" and names the proof command is a proof,
+not a waiver.
 
-Formal proofs and coverage
---------------------------
+- Mutant 10 (a replication width in ``kd_ll_port``) and mutant 30 (``setup`` in ``kd_regs``, which feeds
+  only an assertion) are proved equivalent by eqy.
+- Mutant 13 (one more pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a
+  beat, which the segment rules exclude) is waived.
+- Mutant 3 (in ``kd_rs_enc``) is waived. It changes only parity symbols 8 to 15 in the 8-parity and FEC-off
+  modes, which ``kd_tx_fec`` never writes into the flit.
 
-``make formal`` runs the SymbiYosys proofs described in ``formal.rst``; each property also runs as
-concurrent SVA in a Verilator test (``formal_*`` in ``dv/tests.list``). The coverage target is not part of
-the tree yet; ``known_issues.rst`` lists it.
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs described in ``formal.rst`` in CI; each property also runs as
+concurrent SVA in a Verilator test (``formal_*`` in ``dv/tests.list``).
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what it uses (``lcov`` with apt, galois, reedsolo and numpy with pip), checks that
+every tool is on the path, and runs six targets. ``make lint``, ``make elab`` and ``make formal`` use few
+cores, so they run one after another beside ``make test``. ``make coverage`` and ``make mutants`` follow the
+tests. A target's output goes to ``build/ci_<target>.log``, and the run ends with the time of each target
+and the count of passed and failed checks. A failing target fails the run.
+
+``make test`` builds each distinct testbench once before any test runs, the top level first, with
+``BUILD_JOBS`` C++ jobs per build, and every top-level test shares that one binary. The top-level tests
+then start first because they run longest.

@@ -18,6 +18,7 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O3",
     "-CFLAGS", "-O1", "rtl/lint.vlt",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 FAIL_MARKS = ("TEST FAILED", "Assertion failed", "%Error", "%Fatal")
 
 _build_locks = {}
@@ -60,9 +61,14 @@ def source_files(root, flist):
     return [flist, *files]
 
 
-def build(test, root, build_root, jobs):
-    key = hashlib.sha1(f"{test['top']}:{test['flist']}".encode()).hexdigest()[:8]
-    digest = hashlib.sha1(" ".join(VERILATOR_FLAGS).encode())
+def build_flags(coverage):
+    return VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+
+
+def build(test, root, build_root, jobs, coverage=False):
+    flags = build_flags(coverage)
+    key = hashlib.sha1(f"{test['top']}:{test['flist']}:{int(coverage)}".encode()).hexdigest()[:8]
+    digest = hashlib.sha1(" ".join(flags).encode())
     listed = source_files(root, test["flist"])
     folders = sorted({os.path.dirname(path) for path in listed})
     included = [os.path.join(folder, name) for folder in folders
@@ -79,8 +85,8 @@ def build(test, root, build_root, jobs):
         if os.path.exists(stamp) and open(stamp).read() == digest.hexdigest():
             return binary, None
         os.makedirs(mdir, exist_ok=True)
-        cmd = ["verilator", *VERILATOR_FLAGS, "-f", test["flist"], "--top-module", test["top"],
-               "-Mdir", mdir, "-o", "sim", "--build-jobs", str(jobs)]
+        cmd = ["verilator", *flags, "-f", test["flist"], "--top-module", test["top"],
+               "-Mdir", mdir, "-o", "sim", "-j", str(jobs)]
         log = os.path.join(mdir, "build.log")
         with open(log, "w") as out:
             result = subprocess.run(cmd, cwd=root, stdout=out, stderr=subprocess.STDOUT)
@@ -91,16 +97,19 @@ def build(test, root, build_root, jobs):
         return binary, None
 
 
-def run_one(test, args, root, build_root):
+def run_one(test, args, root, build_root, built):
     start = time.time()
-    binary, build_log = build(test, root, build_root, args.build_jobs)
+    binary, build_log = built[(test["top"], test["flist"])]
     if binary is None:
         return test["name"], "FAIL", f"build failed, see {os.path.relpath(build_log, root)}", time.time() - start
     seed = args.seed if test["seed"] is None else test["seed"]
     phy_dly = args.phy_dly if test["phy_dly"] is None else test["phy_dly"]
-    run_dir = os.path.join(build_root, "run", f"{test['name']}_s{seed}_d{phy_dly}")
+    run_dir = run_folder(test, args, build_root)
     os.makedirs(run_dir, exist_ok=True)
     log_path = os.path.join(run_dir, "sim.log")
+    coverage_file = os.path.join(run_dir, "coverage.dat")
+    if os.path.exists(coverage_file):
+        os.unlink(coverage_file)
     with open(log_path, "w") as log:
         if test["gen"]:
             gen = [sys.executable, os.path.join(root, test["gen"][0]), *test["gen"][1:],
@@ -110,6 +119,8 @@ def run_one(test, args, root, build_root):
                 return test["name"], "FAIL", "vector generator failed", time.time() - start
         cmd = [binary, f"+TEST={test['plusarg']}", f"+SEED={seed}", f"+PHY_DLY={phy_dly}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"]
+        if args.coverage:
+            cmd.append(f"+verilator+coverage+file+{coverage_file}")
         try:
             result = subprocess.run(cmd, cwd=run_dir, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=args.timeout)
@@ -127,6 +138,30 @@ def run_one(test, args, root, build_root):
     return test["name"], "FAIL", reason.strip()[:200], time.time() - start
 
 
+def run_folder(test, args, build_root):
+    seed = args.seed if test["seed"] is None else test["seed"]
+    phy_dly = args.phy_dly if test["phy_dly"] is None else test["phy_dly"]
+    return os.path.join(build_root, "run", f"{test['name']}_s{seed}_d{phy_dly}")
+
+
+def build_all(tests, args, root, build_root):
+    """Build each distinct testbench once, the top level first, before any test runs."""
+    wanted = {}
+    for test in tests:
+        wanted.setdefault((test["top"], test["flist"]), test)
+    order = sorted(wanted, key=lambda key: key[0] != "tb_top")
+    workers = max(1, min(args.jobs, len(order)))
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(build, wanted[key], root, build_root, args.build_jobs, args.coverage): key
+                   for key in order}
+        for future in concurrent.futures.as_completed(futures):
+            key = futures[future]
+            built[key] = future.result()
+            print(f"built {key[0]} ({'ok' if built[key][0] else 'FAILED'})", flush=True)
+    return built
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--test", default="", help="comma-separated test names; all when empty")
@@ -139,6 +174,8 @@ def main():
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--root", default=ROOT)
     parser.add_argument("--build-root", default="")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and covergroup coverage and keep a coverage file per run")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -158,15 +195,32 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    start = time.time()
+    built = build_all(tests, args, root, build_root)
+    print(f"builds took {time.time() - start:.0f} s", flush=True)
+
+    # Top-level tests run longest, so they start first
+    tests = sorted(tests, key=lambda t: t["top"] != "tb_top")
+    manifest = os.path.join(build_root, "coverage_runs.txt")
+    if os.path.exists(manifest):
+        os.unlink(manifest)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args, root, build_root) for t in tests]
+        futures = [pool.submit(run_one, t, args, root, build_root, built) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             name, status, reason, seconds = future.result()
             if status == "FAIL" and name in known:
                 status = "KNOWN"
             results.append((name, status))
             print(f"{status:5s} {name} ({seconds:.0f} s) {reason}", flush=True)
+
+    # The coverage target merges the files of a complete coverage run only
+    if args.coverage and not args.test:
+        status = dict(results)
+        with open(manifest, "w") as handle:
+            for test in tests:
+                path = os.path.join(run_folder(test, args, build_root), "coverage.dat")
+                handle.write(f"{path}\t{status[test['name']]}\n")
 
     passed = sum(1 for _, s in results if s == "PASS")
     failed = sum(1 for _, s in results if s == "FAIL")

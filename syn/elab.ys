@@ -2,6 +2,11 @@
 read_slang -f rtl/kd_adapter.f --top kd_adapter
 hierarchy -check -top kd_adapter
 proc
+
+# Module by module first: an output port bit, such as a field of a packed port, that nothing drives
+# is seen only here, because flattening leaves it unused when no other unit reads it
+check -assert
+
 flatten
 opt_clean
 check -assert

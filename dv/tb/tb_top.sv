@@ -147,10 +147,14 @@ module tb_top;
   end
 
   // TEST
+  kd_tb_pkg::kd_env env;
+
   initial begin
-    kd_tb_pkg::kd_env env;
     env = new(side_if[0], side_if[1]);
     env.run_test();
   end
+
+  // COVERAGE
+  `include "tb_cover.svh"
 
 endmodule

@@ -45,18 +45,19 @@ the OpenROAD flow scripts with ASAP7 for synthesis and layout.
 
 | command | what it does |
 | --- | --- |
-| `make test` | every test in `dv/tests.list` (unit and top level), self-checking, from random initial state |
+| `make test` | every test in `dv/tests.list` (unit and top level), self-checking, from random initial state, built with coverage on |
 | `make test TEST=ll_cut SEED=11` | one test; `PHY_DLY=n` sets the channel delay of top-level tests |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points, merged from the last full `make test` |
 | `make lint` | Verilator `-Wall` and slang on the whole design |
-| `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the drawn RTL faults of the units in `dv/mutants/enabled.list`, each against its test |
-| `make formal` | the SymbiYosys proofs of `doc/formal.rst` (outside CI, about 6 minutes) |
+| `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no undriven output bit of a module |
+| `make formal` | every SymbiYosys proof in `formal/`, side by side (`doc/formal.rst`) |
+| `make mutants` | the 30 drawn RTL faults, each on its own copy against its test, copies built side by side |
 | `make model` | the Murphi models of the replay and mode-switch protocol (rumur; outside CI, about 10 minutes) |
 | `make synth UNIT=kd_rs_dec` | ASAP7 synthesis of one unit or the whole design and slow-corner timing |
 | `make pnr UNIT=kd_regs` | the stock OpenROAD flow through routing for one unit |
 
-CI runs `.ci/run`, which installs the Python packages and runs `make lint`, `make elab`, `make test` and
-`make mutants`.
+CI runs `.ci/run`, which installs `lcov` and the Python packages and runs `make lint`, `make elab`,
+`make test`, `make coverage`, `make formal` and `make mutants`.
 
 ## Measured results
 
