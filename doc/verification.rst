@@ -207,6 +207,43 @@ not a waiver.
 - Mutant 3 (in ``kd_rs_enc``) is waived. It changes only parity symbols 8 to 15 in the 8-parity and FEC-off
   modes, which ``kd_tx_fec`` never writes into the flit.
 
+We ran rows 17 to 30 with ``scripts/mutants.py run --unit <unit> --jobs 3`` on a shared, heavily loaded
+machine. Rows 17, 18, 20, 22, 25, 27 and 29 are killed. The survivors are below. Rows 14 to 16 of the packer
+were not run in this pass, and row 23 had not finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - test
+     - state
+   * - 19
+     - ``kd_retry`` clears the stall count to all ones on ack progress, so the retrain comes one replay late
+     - ``link_tx_retry``
+     - needs a case that counts replay starts after an ack and expects the retrain on exactly the
+       ``REPLAY_LIMIT``-th
+   * - 21
+     - ``kd_rs_bm`` loads a stage's state whenever its tag is active, not only when it takes a codeword
+     - ``rs_dec_directed``
+     - the gate saves power only, so the fault is probably equivalent at the decoder outputs; not proved
+   * - 24
+     - ``kd_lane_err`` counts clean decoder statuses as alignment losses
+     - ``lane_train_bringup``
+     - killed by ``lane_train_align_lost``; the row's test never feeds decoder statuses after bring-up
+   * - 26
+     - ``kd_lane_err`` runs its lane loop once more, for a lane number no error position can have
+     - ``lane_train_bringup``
+     - probably equivalent; the eqy proof had not finished
+   * - 28
+     - ``kd_train`` sends all-ones payload bytes with DOWN and READY requests
+     - ``lane_train_switch``
+     - the receiver ignores those bytes; ``link.rst`` gives their payload as none, not as zero
+   * - 30
+     - ``setup`` in ``kd_regs``
+     - ``regs_apb``
+     - proved equivalent by eqy
+
 Formal proofs
 -------------
 
