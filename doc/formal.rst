@@ -255,6 +255,11 @@ The receive ``order`` task takes about three minutes, above the two minutes we a
 18 minutes at a load average of 20 to 35, so the times grow with load. Every task has a time limit of 30
 minutes (``timeout`` in its ``.sby`` file), and a task that reaches it fails.
 
+With the parallel runner (``make formal FORMAL_JOBS=1 FORMAL_PARALLEL=2``) at a load average of 30 to 38,
+with memory nearly exhausted by other builds, ``ack``, ``fifo`` and ``retry`` passed every task within 30
+minutes, and the tasks of ``rx_msgbuf`` and ``tx_msgq`` had not finished after 30 minutes. We have no time
+for a whole ``make formal`` on an unloaded machine with the parallel runner.
+
 Failures
 --------
 
