@@ -208,8 +208,8 @@ not a waiver.
   modes, which ``kd_tx_fec`` never writes into the flit.
 
 We ran rows 17 to 30 with ``scripts/mutants.py run --unit <unit> --jobs 3`` on a shared, heavily loaded
-machine. Rows 17, 18, 20, 22, 25, 27 and 29 are killed. The survivors are below. Rows 14 to 16 of the packer
-were not run in this pass, and row 23 had not finished.
+machine. Rows 17, 18, 20, 22, 23, 25, 27 and 29 are killed. The survivors are below. Rows 14 to 16 of the packer
+were not run in this pass. Row 23 is killed too.
 
 .. list-table::
    :header-rows: 1

@@ -1,5 +1,5 @@
 # Elaboration check of the whole design: no latch, loop, undriven or multiply driven net
-read_slang -f rtl/kd_adapter.f --top kd_adapter
+read_slang --keep-hierarchy -f rtl/kd_adapter.f --top kd_adapter
 hierarchy -check -top kd_adapter
 proc
 
