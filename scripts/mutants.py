@@ -222,7 +222,7 @@ def equiv(args):
             script += f"gold-nomatch {pattern}\ngate-nomatch {pattern}\n"
         script += "\n"
     # Yosys sat settles most partitions at once; the rest go to SymbiYosys
-    script += f"[strategy sat]\nuse sat\ndepth {args.depth}\n\n"
+    script += f"[strategy sat]\nuse sat\ndepth {args.depth}\ntimeout 60\n\n"
     script += f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n"
     with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         handle.write(script)
