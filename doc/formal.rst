@@ -5,11 +5,16 @@ We prove with SymbiYosys, at small sizes, the properties that random simulation 
 ordering, nothing lost or duplicated, the ack window rule, the replay start after a NAK or a timeout, and
 the retrain request after ``REPLAY_LIMIT`` replays. Each proof
 has a harness ``formal/<name>/kd_fv_<name>.sv`` that instantiates one unit, models its environment and
-states the properties, and a ``formal/<name>/<name>.sby`` file. ``make formal`` runs ``formal/run.sh``,
-which runs the proofs one after another, each with at most ``FORMAL_JOBS`` solver processes (2 by default)
-and its work folders in ``build/formal/``. It prints one line per task and fails unless every task reports
-PASS. A missing ``sby``, Yosys, ``yosys-abc``, yices or bitwuzla fails the run, and so do a failed,
-unknown, timed-out, errored or unparsed task and a prove task whose log does not name a full proof.
+states the properties, and a ``formal/<name>/<name>.sby`` file.
+
+``make formal`` runs ``formal/run.sh`` in CI. It runs every ``.sby`` file in every folder of ``formal/``, so a
+new proof joins the run by adding its folder. Proofs run side by side, ``FORMAL_PARALLEL`` at a time
+(half the cores by default), each with at most ``FORMAL_JOBS`` tasks at once (2 by default) and its work
+folders in ``build/formal/``. The runner prints one line per task with its mode, depth, result and time,
+and fails unless every task reports PASS. A missing ``sby``, Yosys, ``yosys-abc``, yices or bitwuzla
+fails the run, and so do a folder without a ``.sby`` file, a failed, unknown, timed-out, errored or
+unparsed task, and a prove task whose log does not name a full proof. A proof still running after
+``FORMAL_TIME_LIMIT`` seconds (2,400 by default) is stopped, and its unfinished tasks fail as unparsed.
 
 Method
 ------
@@ -380,6 +385,11 @@ load average of the machine fell from 17 to 3, and 18 minutes at a load average 
 grow with load. Every task has a time limit of 30 minutes (``timeout`` in its ``.sby`` file), and a task
 that reaches it fails. The ``tx_msgq`` times are those of the queue with its column RAMs at a load average
 of about 30. At a load average of 45 its ``window`` and ``messages`` tasks took 464 and 415 seconds.
+
+With the parallel runner (``make formal FORMAL_JOBS=1 FORMAL_PARALLEL=2``) at a load average of 30 to 38,
+with memory nearly exhausted by other builds, ``ack``, ``fifo`` and ``retry`` passed every task within 30
+minutes, and the tasks of ``rx_msgbuf`` and ``tx_msgq`` had not finished after 30 minutes. We have no time
+for a whole ``make formal`` on an unloaded machine with the parallel runner.
 
 Failures
 --------
