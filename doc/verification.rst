@@ -76,13 +76,17 @@ Top-level tests
    * - ``ll_cut``
      - LL latency with every bulk class saturated
      - worst case at most 14 cycles at x16; histogram printed
+   * - ``ll_cut_x8``
+     - as ``ll_cut`` at x8
+     - worst case at most 14 cycles, as the requirement names no width
    * - ``fec16_storm``
      - up to eight symbol errors in every codeword, 16 parity, ``PHY_DLY=32``
      - zero replays, no lost slot, verdicts within 10 cycles (at most two errors per codeword) and 40
        cycles
    * - ``mode_walk``
-     - firmware mode and width switches under traffic
-     - no bulk loss, at most 256 cycles without payload per switch, both ends agree
+     - firmware mode and width switches under traffic, with injected errors
+     - no bulk loss, both ends agree, at most 256 cycles without payload in a switch; the longest
+       payload gap in recovery from errors between switches is reported against a derived bound
    * - ``stream_goodput``
      - stream goodput, 1,024-byte packets, 16 parity, errors in every codeword
      - at least 97% of 207.36 Gb/s, zero replays
@@ -122,6 +126,79 @@ Top-level tests
    * - ``link_down_up``
      - link-down and link-up under traffic
      - SLVERR, stream ``tuser`` on cut packets, aborted LL verdicts, R4
+   * - ``peer_restart``
+     - reset of B alone under saturated traffic on every class, ``PHY_DLY=32``
+     - A takes the link down within the derived bound, both train again, traffic resumes, and the
+       link-down outcomes below hold
+   * - ``link_disable_a``, ``link_disable_b``
+     - ``CTRL.LINK_EN`` cleared and set again on one side under saturated traffic
+     - both sides take the link down within the derived bounds, stream input is counted as dropped,
+       the link-down outcomes below hold
+   * - ``reset_first_access``
+     - reset of both, then of each adapter alone under traffic, with an access on every input port in
+       the first cycle after reset
+     - APB completes with the ID, AXI gets SLVERR (a whole burst for a read), the stream packet is
+       dropped and counted, the LL message waits for link-up and is delivered
+   * - ``axi_single_beat``
+     - single-beat AXI writes, then reads, saturated
+     - an AW with its W beat, or an AR, taken in every cycle one is offered below 32 outstanding
+   * - ``align_lost_fec0``, ``align_lost_fec16``
+     - every lane from A to B slips by one cycle under traffic, FEC off and 16 parity
+     - retrain starts within the derived bound and is up within 16,384 cycles, no link-down, nothing
+       lost or duplicated
+
+Link-down, reset and restart
+----------------------------
+
+The scoreboards take a link-down from the link-down interrupt (``IRQ_STATUS`` bit 1), so that a retrain,
+which lowers ``o_link_up`` as well, keeps every request strict. The link counts as down until the first
+flit of the next bring-up leaves (``o_tx_flit_start``), because ``link_down`` falls when ``tx_en`` rises,
+ahead of ``o_link_up``. A transfer taken in the 8 cycles before that flit, or in its cycle, may go either
+way. While the link is down we check the outcomes of ``interface.rst``:
+
+- Every AXI request outstanding at the subordinate ends with SLVERR: a write with one B after its last W
+  beat, a read with ``len+1`` beats and RLAST on the last. A response may still be real for 16 cycles
+  after the interrupt, which covers the interrupt register and a response already on its way out. Each
+  such request must be answered before the first flit of the next bring-up, and one accepted while the
+  link is down must never reach the peer.
+- A stream packet in flight at the link-down reaches the peer whole, cut with ``tlast`` and ``tuser``, or
+  not at all. A packet whose first beat is taken while the link is down is never delivered.
+- Every speculative LL copy gets exactly one verdict, checked per receive index at the output pins
+  alone. Around a link drop a copy may be aborted (reason 3) instead of getting its normal verdict, a
+  copy from a flit cut at the transmit pins is poisoned, and commit stays tied to a clean flit.
+- ``o_ll_ready`` stays low from reset until the first flit.
+- Everything accepted after link-up is delivered exactly once, in order.
+
+Concurrent assertions in ``tb_top`` check on both adapters that every ready and valid output is low
+while ``i_rst_n`` is low and in the first cycle after it rises, from the second cycle of the run (before
+the first clock edge the registers hold their random initial state).
+
+The specification states no bound on the time to detect a peer restart, a cleared ``LINK_EN``, a lost
+flit alignment with FEC off, or the answer to a NAK, nor the longest payload gap in recovery from errors.
+The tests check these bounds, derived from the rules that are stated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - derived bound
+   * - peer restart, from the peer's ``LINK_EN`` write to the link-down interrupt
+     - 512 cycles (one PARAM resend) plus the sideband delay plus 64
+   * - ``LINK_EN`` cleared, to the link-down interrupt of the same side
+     - 64 cycles
+   * - the peer's link-down after that
+     - the sideband delay plus 64 cycles (one DOWN message)
+   * - lost flit alignment at 16 parity, to the retrain
+     - 8 flit slots plus 40 cycles for the decoder plus 64
+   * - lost flit alignment with FEC off, to the retrain
+     - 9 times ``REPLAY_TIMEOUT`` plus four channel delays plus 64
+   * - a valid NAK at the transmitter's pins, to the first flit of its replay
+     - 128 cycles
+   * - recovery from injected errors, payload gap
+     - ``REPLAY_TIMEOUT`` plus four channel delays plus 64
+
+The NAK check runs in every top-level test. A later ack that reaches the newest flit before the replay
+starts makes the NAK void, and one that passes the NAK's ack moves the expected start.
 
 Cover points
 ------------

@@ -26,6 +26,9 @@ class kd_axi_req;
   bit [63:0] page;
   bit disrupted;
   bit issued_down;
+  bit cut;  // outstanding at a link-down of the issuing side
+  longint unsigned cut_at;
+  longint unsigned strict_from;  // from here on only SLVERR may end it
   bit responded;
   bit [1:0] resp_got;
   longint unsigned t_issue;
@@ -86,10 +89,23 @@ class kd_axi_sb;
   endfunction
 
   bit link_down;
+  bit link_edge;
+  kd_axi_req recent_down[$];
+
+  // Requests taken just before the link came up may also go through
+  function void relax_recent(longint unsigned since);
+    foreach (recent_down[k]) if (recent_down[k].t_issue >= since) recent_down[k].issued_down = 0;
+    recent_down = {};
+  endfunction
 
   function void issued(kd_axi_req r);
-    if (disrupt_mode) r.disrupted = 1;
-    if (link_down) r.issued_down = 1;
+    if (disrupt_mode || link_edge) r.disrupted = 1;
+    if (link_down) begin
+      r.issued_down = 1;
+      r.disrupted   = 1;
+      recent_down.push_back(r);
+      if (recent_down.size() > 64) void'(recent_down.pop_front());
+    end
     if (r.write) begin
       aw_q[r.id].push_back(r);
       n_aw++;
@@ -239,6 +255,7 @@ class kd_axi_manager;
   int n_wr_out;
   int n_rd_out;
   kd_axi_req excl_next[$];
+  kd_axi_req cut_q[$];
   bit [63:0] next_page;
   byte unsigned shadow[bit [63:0]];
   int page_state[bit [63:0]];  // 1 known, 2 unknown
@@ -254,7 +271,16 @@ class kd_axi_manager;
   int unsigned n_slverr_r;
   int unsigned n_exokay;
   int unsigned n_e2e_reads;
+  int unsigned n_cut_done;
   longint unsigned last_progress;
+  // single-beat throughput window
+  bit win_on;
+  longint unsigned win_aw_offered;
+  longint unsigned win_aw_taken;
+  longint unsigned win_w_taken;
+  longint unsigned win_ar_offered;
+  longint unsigned win_ar_taken;
+  bit single_beat;
 
   function new(string name, virtual kd_tb_if vif, bit [63:0] seed, bit [63:0] page_base);
     this.name = name;
@@ -279,6 +305,12 @@ class kd_axi_manager;
   function void pick_shape(kd_axi_req r);
     int k;
     int total;
+    if (single_beat) begin
+      r.burst = BURST_INCR;
+      r.size  = 3'd5;
+      r.len   = 0;
+      return;
+    end
     k = rng.below(100);
     r.burst = (k < 12) ? BURST_FIXED : (k < 32) ? BURST_WRAP : BURST_INCR;
     r.size = (rng.below(100) < 60) ? 3'd5 : 3'(rng.below(5));
@@ -361,7 +393,7 @@ class kd_axi_manager;
     r = new();
     r.write = 0;
     fill_misc(r);
-    if (excl_pct > 0 && rng.chance(excl_pct, 100)) begin
+    if (excl_pct > 0 && !single_beat && rng.chance(excl_pct, 100)) begin
       // exclusive: aligned INCR of 1 to 16 beats and at most 128 bytes on a fresh page
       r.lock  = 1;
       r.burst = BURST_INCR;
@@ -516,6 +548,7 @@ class kd_axi_manager;
     n_wr_out = 0;
     n_rd_out = 0;
     excl_next = {};
+    cut_q = {};
   endfunction
 
   function void forget(kd_axi_req r);
@@ -531,11 +564,79 @@ class kd_axi_manager;
     if (ar_cur != null) ar_cur.disrupted = 1;
   endfunction
 
+  // Link-down: every accepted request still open must end with SLVERR
+  function void cut_one(kd_axi_req r, longint unsigned now, longint unsigned strict_from);
+    if (r.cut) return;
+    r.cut = 1;
+    r.cut_at = now;
+    r.strict_from = strict_from;
+    r.disrupted = 1;
+    cut_q.push_back(r);
+  endfunction
+
+  function void cut(longint unsigned now, longint unsigned strict_from);
+    foreach (b_wait[i]) foreach (b_wait[i][k]) cut_one(b_wait[i][k], now, strict_from);
+    foreach (r_wait[i]) foreach (r_wait[i][k]) cut_one(r_wait[i][k], now, strict_from);
+    // writes whose AW is in but whose W beats are still to come are in b_wait already
+    if (aw_cur != null) aw_cur.disrupted = 1;
+    if (ar_cur != null) ar_cur.disrupted = 1;
+  endfunction
+
+  // At link-up every request cut by the link-down must have been answered
+  function void check_cut_done(longint unsigned down_at);
+    int n;
+    n = 0;
+    foreach (cut_q[k]) begin
+      if (!cut_q[k].responded) begin
+        if (n < 4)
+          tb_error($sformatf(
+                   "%s: %s was outstanding at the link-down @%0d and is not answered by link-up",
+                   name,
+                   cut_q[k].str(),
+                   cut_q[k].cut_at
+                   ));
+        n++;
+      end
+    end
+    if (n > 4)
+      tb_error($sformatf("%s: %0d more requests cut by the link-down unanswered", name, n - 4));
+    cut_q = {};
+  endfunction
+
+  // The final response of a request that the link-down cut, or that was issued while down
+  function void check_down_resp(kd_axi_req r, bit [1:0] resp, string what);
+    if (r.issued_down && resp != RESP_SLVERR)
+      tb_error($sformatf(
+               "%s: %s resp %0d for %s issued while the link was down, expected SLVERR",
+               name,
+               what,
+               resp,
+               r.str()
+               ));
+    else if (r.cut && tb_cycle >= r.strict_from && resp != RESP_SLVERR)
+      tb_error($sformatf(
+               "%s: %s resp %0d for %s, which was outstanding at the link-down @%0d, expected SLVERR",
+               name,
+               what,
+               resp,
+               r.str(),
+               r.cut_at
+               ));
+    if (r.cut || r.issued_down) n_cut_done++;
+  endfunction
+
   // OBSERVE
   function void observe();
     kd_axi_req r;
     bit [1:0] resp;
     if (!vif.rst_n) return;
+    if (win_on) begin
+      if (vif.s_awvalid) win_aw_offered++;
+      if (vif.s_awvalid && vif.s_awready) win_aw_taken++;
+      if (vif.s_wvalid && vif.s_wready) win_w_taken++;
+      if (vif.s_arvalid) win_ar_offered++;
+      if (vif.s_arvalid && vif.s_arready) win_ar_taken++;
+    end
     if (vif.s_awvalid && vif.s_awready) begin
       aw_cur.t_issue = tb_cycle;
       b_wait[aw_cur.id].push_back(aw_cur);
@@ -575,6 +676,7 @@ class kd_axi_manager;
     if (w_q[k] == r) tb_error($sformatf("%s: B for %s before its last W beat", name, r.str()));
     if (resp == RESP_SLVERR) n_slverr_b++;
     if (resp == RESP_EXOKAY) n_exokay++;
+    check_down_resp(r, resp, "B");
     if (r.served && resp == r.bresp_mem) begin
       if (!r.lock || resp == RESP_EXOKAY) apply_shadow(r);
       else page_state[r.page] = 1;
@@ -667,6 +769,7 @@ class kd_axi_manager;
     r.r_got++;
     r.resp_got = resp;
     if (last || r.r_got > int'(r.len)) begin
+      check_down_resp(r, resp, "RLAST beat");
       r.responded = 1;
       void'(r_wait[id].pop_front());
       n_r++;
@@ -697,8 +800,9 @@ class kd_axi_manager;
 
   function void report();
     $display(
-        "%s: %0d writes (%0d B, %0d SLVERR, %0d EXOKAY), %0d reads (%0d done, %0d beats, %0d SLVERR beats, %0d checked end to end)",
-        name, n_wr, n_b, n_slverr_b, n_exokay, n_rd, n_r, n_r_beats, n_slverr_r, n_e2e_reads);
+        "%s: %0d writes (%0d B, %0d SLVERR, %0d EXOKAY), %0d reads (%0d done, %0d beats, %0d SLVERR beats, %0d checked end to end), %0d ended across a link-down",
+        name, n_wr, n_b, n_slverr_b, n_exokay, n_rd, n_r, n_r_beats, n_slverr_r, n_e2e_reads,
+        n_cut_done);
   endfunction
 endclass
 

@@ -1,5 +1,8 @@
 typedef class kd_tests;
 
+// Cycles before the first flit of a bring-up in which a transfer may go either way
+localparam int UP_EDGE = 8;
+
 // Both adapters' agents, the lane models and the scoreboards, stepped once per cycle
 class kd_env;
   virtual kd_tb_if vif[2];
@@ -31,6 +34,19 @@ class kd_env;
 
   bit rst_hold[2];
   bit ll_force_relax[2];
+
+  // LINK-DOWN TRACKING
+  // A link-down is taken from the link-down interrupt, so that a retrain, which also lowers
+  // o_link_up, keeps every request strict. The period lasts until o_link_up rises again.
+  bit down_track[2];
+  bit is_down[2];
+  bit from_reset[2];
+  bit irq_prev[2];
+  longint unsigned down_at[2];
+  longint unsigned up_at[2];
+  int unsigned n_downs[2];
+  longint unsigned ll_early_at[2];
+  int cut_grace;
   bit was_up[2];
   bit ll_relaxed;
   longint unsigned ll_relax_until;
@@ -44,6 +60,11 @@ class kd_env;
     side_name[1] = "B";
     rst_hold[0] = 1;
     rst_hold[1] = 1;
+    is_down[0] = 1;
+    is_down[1] = 1;
+    from_reset[0] = 1;
+    from_reset[1] = 1;
+    cut_grace = 16;
   endfunction
 
   function void read_args();
@@ -85,8 +106,12 @@ class kd_env;
       str_sb[d] = new($sformatf("stream %s>%s", side_name[d], side_name[1-d]));
       ll_sb[d] = new($sformatf("ll %s>%s", side_name[d], side_name[1-d]));
       lane[d].ll_sb = ll_sb[d];
+      if (d == 1) begin
+        lane[0].peer = lane[1];
+        lane[1].peer = lane[0];
+      end
       lane[d].trace_from = trace_from;
-      lane[d].trace_to = trace_to;
+      lane[d].trace_to   = trace_to;
     end
     for (int i = 0; i < 2; i++) begin
       apb[i] = new($sformatf("apb %s", side_name[i]), vif[i]);
@@ -152,6 +177,8 @@ class kd_env;
   function void observe_all();
     bit up;
     for (int d = 0; d < 2; d++) lane[d].observe();
+    for (int d = 0; d < 2; d++) lane[d].check_naks();
+    track_link();
     for (int i = 0; i < 2; i++) begin
       apb[i].observe();
       mgr[i].observe();
@@ -179,10 +206,11 @@ class kd_env;
     end
     if (ll_relaxed && !up) ll_relax_until = tb_cycle + 300 + 2 * longint'(phy_dly);
     if (ll_relaxed && up && tb_cycle > ll_relax_until) ll_relaxed = 0;
-    ll_sb[0].disrupt_mode = ll_relaxed || ll_force_relax[0];
-    ll_sb[1].disrupt_mode = ll_relaxed || ll_force_relax[1];
-    axi_sb[0].link_down   = !vif[0].link_up;
-    axi_sb[1].link_down   = !vif[1].link_up;
+    for (int d = 0; d < 2; d++) begin
+      ll_sb[d].disrupt_mode = ll_relaxed || ll_force_relax[d];
+      ll_sb[d].loose_mode = ll_force_relax[d];
+      llm[1-d].relaxed = ll_sb[d].disrupt_mode;
+    end
     ll_sb[0].process();
     ll_sb[1].process();
 
@@ -207,9 +235,99 @@ class kd_env;
     lls[i].local_reset();
   endfunction
 
+  // LINK STATE SEEN BY THE SCOREBOARDS
+  function void track_link();
+    for (int i = 0; i < 2; i++) begin
+      if (!vif[i].rst_n) begin
+        irq_prev[i] = 0;
+        continue;
+      end
+      if (down_track[i] && vif[i].irq && !irq_prev[i] && !is_down[i]) begin
+        tb_note($sformatf("link-down interrupt at %s", side_name[i]));
+        link_down_event(i);
+      end
+      irq_prev[i] = vif[i].irq;
+      axi_sb[i].link_edge = 0;
+      str_sb[i].link_edge = 0;
+      // LL input is held off from reset until link-up
+      if (from_reset[i] && vif[i].ll_ready && ll_early_at[i] == 0) ll_early_at[i] = tb_cycle;
+
+      // The bridges count the link as up from the first flit of a bring-up (link_down falls when
+      // tx_en rises), which comes before o_link_up. A transfer taken up to UP_EDGE cycles before
+      // that flit, or in its cycle, may go either way.
+      if (is_down[i] && vif[i].tx_flit_start) begin
+        is_down[i] = 0;
+        up_at[i]   = tb_cycle;
+        mgr[i].check_cut_done(down_at[i]);
+        axi_sb[i].link_edge = 1;
+        str_sb[i].link_edge = 1;
+        axi_sb[i].relax_recent(tb_cycle - UP_EDGE);
+        str_sb[i].relax_recent(tb_cycle - UP_EDGE);
+        if (from_reset[i] && ll_early_at[i] != 0 && ll_early_at[i] + UP_EDGE < tb_cycle)
+          tb_error($sformatf(
+                   "o_ll_ready of %s high @%0d after reset, %0d cycles before its first flit",
+                   side_name[i],
+                   ll_early_at[i],
+                   tb_cycle - ll_early_at[i]
+                   ));
+        from_reset[i]  = 0;
+        ll_early_at[i] = 0;
+      end
+      axi_sb[i].link_down = is_down[i];
+      str_sb[i].link_down = is_down[i];
+    end
+  endfunction
+
+  // Everything outstanding at side i must now end as a link-down says
+  function void link_down_event(int i);
+    is_down[i] = 1;
+    down_at[i] = tb_cycle;
+    n_downs[i]++;
+    mgr[i].cut(tb_cycle, tb_cycle + longint'(cut_grace));
+    for (int d = 0; d < 2; d++) begin
+      axi_sb[d].disrupt();
+      str_sb[d].disrupt();
+      if (src[d].cur != null) src[d].cur.disrupted = 1;
+    end
+  endfunction
+
+  // Reset of one adapter alone: its own state is gone, and the peer sees a restart
+  function void reset_side(int i);
+    rst_hold[i] = 1;
+    is_down[i] = 1;
+    from_reset[i] = 1;
+    ll_early_at[i] = 0;
+    down_at[i] = tb_cycle;
+    for (int d = 0; d < 2; d++) begin
+      axi_sb[d].disrupt();
+      str_sb[d].disrupt();
+      if (src[d].cur != null) src[d].cur.disrupted = 1;
+    end
+    mgr[1-i].disrupt();
+    ll_sb[1-i].receiver_reset();
+    local_reset(i);
+  endfunction
+
+  // The link-down interrupt is armed on both sides; W1C first, as an earlier link-down may be set
+  task track_link_down();
+    apb_write_both(REG_IRQ_STATUS, 32'h2);
+    apb_write_both(REG_IRQ_ENABLE, 32'h2);
+    down_track[0] = 1;
+    down_track[1] = 1;
+  endtask
+
+  task rearm_link_down(int i);
+    apb[i].write(REG_IRQ_STATUS, 32'h2);
+    apb[i].write(REG_IRQ_ENABLE, 32'h2);
+  endtask
+
   task reset_both(int n);
     rst_hold[0] = 1;
     rst_hold[1] = 1;
+    for (int i = 0; i < 2; i++) begin
+      is_down[i] = 1;
+      from_reset[i] = 1;
+    end
     local_reset(0);
     local_reset(1);
     cycles(n);
@@ -426,6 +544,7 @@ class kd_env;
       axi_sb[d].final_check();
       str_sb[d].final_check();
       ll_sb[d].final_check();
+      llm[1-d].key_final_check();
       lane[d].report();
     end
     for (int i = 0; i < 2; i++) begin

@@ -119,6 +119,24 @@ typedef struct {
   int width;
 } kd_switch_t;
 
+// Header as it reaches the transmitter that its ack field names
+typedef struct {
+  int ack7;
+  bit nak;
+  longint unsigned arrive;
+} kd_hdr_event;
+
+typedef struct {
+  int named;  // flit named by the NAK
+  int from;  // flit after which the replay must start, moved on by later acks
+  longint unsigned arrive;
+} kd_nak_wait;
+
+// Labels of payload gaps
+localparam int GAP_NONE = 0;
+localparam int GAP_SWITCH = 1;
+localparam int GAP_RECOVERY = 2;
+
 // LANE MODEL
 // One direction: channel delay, skew, reversal, faults, and the flit-level view of what was sent.
 class kd_lane_model;
@@ -128,12 +146,14 @@ class kd_lane_model;
   virtual kd_tb_if rx_vif;
   kd_rng rng;
   kd_ll_sb ll_sb;
+  kd_lane_model peer;  // the opposite direction, whose headers carry our acks and NAKs
 
   // CHANNEL
   int phy_dly;
   int skew[18];
   bit reversed;
   int sb_dly;
+  int slip;  // extra cycles on every lane, a lost flit alignment when raised under traffic
 
   // FAULTS
   bit err_en;
@@ -208,6 +228,10 @@ class kd_lane_model;
   longint unsigned last_payload_t;
   int max_payload_gap;
   longint unsigned max_gap_at;
+  int gap_kind;  // GAP_* label given to a payload gap by the phase in which it starts
+  int gap_kind_at_last;
+  int kind_gap[3];
+  longint unsigned kind_gap_at[3];
   int unsigned n_pad3;
   int unsigned n_naks;
   int replay_first[$];  // first sequence number of every replay
@@ -221,6 +245,14 @@ class kd_lane_model;
   int unsigned n_inserted_ll;
   bit prev_idle_ll;
 
+  // NAK CHECK
+  // Headers from the peer as they reach our transmitter, then the NAKs that still await a replay
+  kd_hdr_event hdr_q[$];
+  kd_nak_wait nak_q[$];
+  int nak_bound;
+  int unsigned n_nak_checked;
+  int unsigned n_nak_acked;
+
   function new(int dir, virtual kd_tb_if tx_vif, virtual kd_tb_if rx_vif, bit [63:0] seed);
     this.dir = dir;
     this.name = (dir == 0) ? "lane A>B" : "lane B>A";
@@ -233,6 +265,7 @@ class kd_lane_model;
     ignore_lane = -1;
     sym_cap_t = 1;
     switch_at = -1;
+    nak_bound = 128;
     expect_new = -1;
     last_payload_seq = -1;
     after_gap = 1;
@@ -263,11 +296,78 @@ class kd_lane_model;
 
   // Channel delay seen by a whole beat: the slowest lane
   function int chan_delay();
-    return phy_dly + max_skew();
+    return phy_dly + slip + max_skew();
   endfunction
 
   function void add_target(kd_target tg);
     targets.push_back(tg);
+  endfunction
+
+  // NAK CHECK
+  // A valid NAK restarts the replay from the flit after its ack. An ack arriving before that replay
+  // moves its start, and one that covers the newest flit leaves nothing to replay.
+  function int newest_sent();
+    return (expect_new < 0) ? 1023 : (expect_new + 1023) % 1024;
+  endfunction
+
+  function int expand_ack(int ack7);
+    int newest;
+    newest = newest_sent();
+    return (newest - ((newest - ack7) % 128 + 128) % 128 + 1024) % 1024;
+  endfunction
+
+  function void check_naks();
+    kd_hdr_event h;
+    kd_nak_wait w;
+    int a;
+    int newest;
+    if (!tx_vif.link_up) begin
+      hdr_q = {};
+      nak_q = {};
+      return;
+    end
+    newest = newest_sent();
+    while (hdr_q.size() > 0 && hdr_q[0].arrive <= tb_cycle) begin
+      h = hdr_q.pop_front();
+      a = expand_ack(h.ack7);
+      for (int k = 0; k < nak_q.size(); k++) begin
+        if (((a - nak_q[k].from) % 1024 + 1024) % 1024 >= 512) continue;
+        if (a == newest) begin
+          nak_q.delete(k);
+          n_nak_acked++;
+          k--;
+        end else nak_q[k].from = a;
+      end
+      if (h.nak && a != newest) nak_q.push_back('{a, a, h.arrive});
+    end
+    for (int k = 0; k < nak_q.size(); k++) begin
+      if (tb_cycle > nak_q[k].arrive + longint'(nak_bound)) begin
+        tb_error($sformatf(
+                 "%s: NAK naming %0d reached the transmitter at cycle %0d and no replay from %0d followed within %0d cycles",
+                 name,
+                 nak_q[k].named,
+                 nak_q[k].arrive,
+                 (nak_q[k].from + 1) % 1024,
+                 nak_bound
+                 ));
+        nak_q.delete(k);
+        k--;
+      end
+    end
+  endfunction
+
+  function void nak_answer(int s, bit new_run);
+    int newest;
+    newest = newest_sent();
+    for (int k = 0; k < nak_q.size(); k++) begin
+      if (s == (nak_q[k].from + 1) % 1024 ||
+          (new_run && ((s - nak_q[k].from) % 1024 + 1024) % 1024 <=
+           ((newest - nak_q[k].from) % 1024 + 1024) % 1024)) begin
+        nak_q.delete(k);
+        n_nak_checked++;
+        k--;
+      end
+    end
   endfunction
 
   // OBSERVE (middle of the cycle)
@@ -330,7 +430,7 @@ class kd_lane_model;
     now = tb_cycle;
     for (int j = 0; j < 18; j++) begin
       src  = reversed ? 17 - j : j;
-      dly  = phy_dly + skew[src];
+      dly  = phy_dly + slip + skew[src];
       r[j] = (now >= longint'(dly)) ? dl[(now-dly)%1024][src] : 32'h0;
     end
     rx_vif.phy_rx_data = r;
@@ -347,6 +447,7 @@ class kd_lane_model;
   function void start_flit(longint unsigned now, bit [17:0][31:0] d);
     bit [31:0] hdr;
     bit is_new;
+    bit new_run;
     int s;
     flit_count++;
     if (switch_at >= 0 && flit_count == switch_at) begin
@@ -390,11 +491,13 @@ class kd_lane_model;
         expect_new = (s + 1) % 1024;
         replaying  = 0;
       end else begin
-        if (!replaying || s != (last_payload_seq + 1) % 1024) begin
+        new_run = !replaying || s != (last_payload_seq + 1) % 1024;
+        if (new_run) begin
           n_replays++;
           replay_first.push_back(s);
           replay_len.push_back(0);
         end
+        nak_answer(s, new_run);
         replay_len[replay_len.size()-1]++;
         replaying = 1;
         n_replay_flits++;
@@ -406,7 +509,13 @@ class kd_lane_model;
         max_payload_gap = int'(now - last_payload_t);
         max_gap_at = now;
       end
-      last_payload_t = now;
+      if (gap_kind_at_last != GAP_NONE && last_payload_t != 0 &&
+          int'(now - last_payload_t) > kind_gap[gap_kind_at_last]) begin
+        kind_gap[gap_kind_at_last] = int'(now - last_payload_t);
+        kind_gap_at[gap_kind_at_last] = now;
+      end
+      gap_kind_at_last = gap_kind;
+      last_payload_t   = now;
     end
 
     if (err_en && mode_sure) plan_errors(hdr, is_new);
@@ -679,6 +788,8 @@ class kd_lane_model;
       if (ftype != FT_PAYLOAD) n_ll_idle++;
     end else if (ftype == FT_PAYLOAD) n_bulk_w1++;
     last_ack = f.ack();
+    if (r.correctable && peer != null && tx_vif.link_up && rx_vif.link_up)
+      peer.hdr_q.push_back('{f.ack(), f.nak(), r.rx_last});
     if (f.nak()) begin
       n_naks++;
       last_nak_ack = f.ack();
@@ -847,5 +958,7 @@ class kd_lane_model;
         "%s: %0d replays seen (%0d flits resent), %0d flits to drop (%0d uncorrectable), %0d corrected flits, %0d corrected symbols, %0d aimed, %0d sideband bytes corrupted, %0d beats with a third header (pad)",
         name, n_replays, n_replay_flits, n_fail, n_uncorr, n_corrected_flits, sym_corrected,
         n_targets_hit, n_sb_corrupt, n_pad3);
+    $display("%s: %0d NAKs answered by a replay, %0d made void by a later ack", name,
+             n_nak_checked, n_nak_acked);
   endfunction
 endclass

@@ -3,6 +3,11 @@ localparam int LLV_CORRECTED = 1;
 localparam int LLV_BAD = 2;
 localparam int LLV_ABORTED = 3;
 
+localparam int KEY_FREE = 0;
+localparam int KEY_OPEN = 1;
+localparam int KEY_FINAL_DUE = 2;
+localparam int KEY_FINAL_MAY = 3;
+
 class kd_ll_msg;
   static int unsigned next_uid;
   int unsigned uid;
@@ -31,6 +36,7 @@ class kd_ll_exp;
   int outcome;
   bit final_expected;
   bit optional;
+  bit loose;  // the lane model's view of the raw flit may be wrong: any single verdict
   int index;
   longint unsigned t_copy;
   longint unsigned t_created;
@@ -61,6 +67,7 @@ class kd_ll_sb;
   kd_ll_obs obs_final[$];
   kd_ll_obs obs_verdict[$];
   bit disrupt_mode;
+  bit loose_mode;
 
   // statistics and latency
   kd_hist h_lat;
@@ -97,6 +104,18 @@ class kd_ll_sb;
     if (disrupt_mode) m.disrupted = 1;
     sent_q.push_back(m);
     n_sent++;
+  endfunction
+
+  // The receiving adapter was reset: its copies and verdicts are gone
+  function void receiver_reset();
+    disrupt();
+    exp_spec   = {};
+    exp_hidden = {};
+    outstanding.delete();
+    pend_final.delete();
+    obs_spec = {};
+    obs_final = {};
+    obs_verdict = {};
   endfunction
 
   function void disrupt();
@@ -181,6 +200,7 @@ class kd_ll_sb;
     e.raw_len = int'(r.raw.b[5] & 8'h3F);
     for (int k = 0; k < 56; k++) e.raw_data[k] = r.raw.b[8+k];
     e.optional  = disrupt_mode || r.cut;
+    e.loose     = loose_mode;
     e.t_created = tb_cycle;
     if (!r.correctable) e.outcome = LLV_BAD;
     else if (r.beat0_touched) e.outcome = LLV_CORRECTED;
@@ -445,8 +465,14 @@ class kd_ll_sb;
       LLV_CORRECTED: ok = !o.commit && o.reason == LLV_CORRECTED;
       default: ok = !o.commit && o.reason == LLV_BAD;
     endcase
-    // inside a disruption any single verdict is allowed
-    if (e.optional) ok = 1;
+    // Around a link drop the copy may instead be aborted, and a flit cut at the transmit pins
+    // fails at the receiver. Commit stays tied to a clean flit.
+    if (e.optional && e.loose) ok = 1;
+    else if (e.optional) begin
+      if (!o.commit && o.reason == LLV_ABORTED) ok = 1;
+      if (e.rec.cut && !o.commit) ok = 1;
+      if (e.rec.cut && o.commit) ok = 0;
+    end
     if (o.commit && o.reason != LLV_COMMIT) ok = 0;
     if (!ok)
       tb_error($sformatf(
@@ -590,9 +616,83 @@ class kd_ll_monitor;
   kd_ll_sb sb;
   kd_ll_obs open;
 
+  // VERDICT KEYS
+  // Per receive index, from the copies and verdicts at the pins alone: every speculative copy
+  // gets exactly one verdict, and a final copy follows only a poison for a correction.
+  int key_state[16];  // KEY_*
+  longint unsigned key_t[16];
+  bit relaxed;
+  int unsigned n_key_checked;
+
   function new(string name, virtual kd_tb_if vif);
     this.name = name;
     this.vif  = vif;
+  endfunction
+
+  function void key_copy(int index, bit is_final);
+    if (!is_final) begin
+      if (key_state[index] == KEY_OPEN)
+        tb_error($sformatf(
+                 "%s: copy with index %0d while the copy of @%0d has no verdict",
+                 name,
+                 index,
+                 key_t[index]
+                 ));
+      key_state[index] = KEY_OPEN;
+      key_t[index] = tb_cycle;
+      return;
+    end
+    if (key_state[index] == KEY_FINAL_DUE || key_state[index] == KEY_FINAL_MAY) begin
+      key_state[index] = KEY_FREE;
+      return;
+    end
+    if (!relaxed)
+      tb_error($sformatf(
+               "%s: final copy with index %0d follows no poison for a correction", name, index));
+  endfunction
+
+  function void key_verdict(int index, bit commit, int reason);
+    bit corrected;
+    corrected = !commit && reason == LLV_CORRECTED;
+    if (key_state[index] == KEY_OPEN) begin
+      key_state[index] = corrected ? KEY_FINAL_MAY : KEY_FREE;
+      key_t[index] = tb_cycle;
+      n_key_checked++;
+      return;
+    end
+    if (corrected && key_state[index] != KEY_FINAL_DUE) begin
+      // a message only the corrected header shows: its final copy must follow
+      key_state[index] = KEY_FINAL_DUE;
+      key_t[index] = tb_cycle;
+      return;
+    end
+    tb_error($sformatf(
+             "%s: verdict commit %0d reason %0d for index %0d, which has no copy awaiting one",
+             name,
+             commit,
+             reason,
+             index
+             ));
+  endfunction
+
+  function void key_age();
+    foreach (key_state[i]) begin
+      if (key_state[i] == KEY_FINAL_MAY && tb_cycle > key_t[i] + 600) key_state[i] = KEY_FREE;
+      if (key_state[i] == KEY_FINAL_DUE && tb_cycle > key_t[i] + 600) begin
+        if (!relaxed)
+          tb_error($sformatf(
+                   "%s: no final copy for index %0d after its poison @%0d", name, i, key_t[i]));
+        key_state[i] = KEY_FREE;
+      end
+    end
+  endfunction
+
+  function void key_final_check();
+    foreach (key_state[i])
+    if (key_state[i] == KEY_OPEN)
+      tb_error($sformatf("%s: copy with index %0d from @%0d never got a verdict", name, i, key_t[i]
+               ));
+    $display("%s: %0d copies resolved by exactly one verdict at the pins", name, n_key_checked);
   endfunction
 
   function void observe();
@@ -600,8 +700,10 @@ class kd_ll_monitor;
     bit [255:0] d;
     if (!vif.rst_n) begin
       open = null;
+      foreach (key_state[i]) key_state[i] = KEY_FREE;
       return;
     end
+    key_age();
     if (vif.llo_valid) begin
       d = vif.llo_data;
       if (!vif.llo_last) begin
@@ -612,6 +714,7 @@ class kd_ll_monitor;
         open.tag = vif.llo_tag;
         open.len = int'(vif.llo_len);
         open.index = int'(vif.llo_index);
+        key_copy(open.index, open.is_final);
         for (int k = 0; k < 32; k++) open.data[k] = d[8*k+:8];
       end else begin
         if (open == null) tb_error($sformatf("%s: LL output beat 1 without beat 0", name));
@@ -639,6 +742,7 @@ class kd_ll_monitor;
       o.tag = vif.llv_tag;
       o.commit = vif.llv_commit;
       o.reason = int'(vif.llv_reason);
+      key_verdict(o.index, o.commit, o.reason);
       sb.verdict_seen(o);
     end
   endfunction

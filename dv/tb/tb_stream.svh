@@ -4,6 +4,7 @@ class kd_pkt;
   int dest;
   byte unsigned data[];
   bit disrupted;
+  bit dropped;  // first beat taken while the link was down: must never arrive
   longint unsigned t_first;
 
   function new();
@@ -16,6 +17,10 @@ class kd_stream_sb;
   string name;
   kd_pkt exp_q[4][$];
   bit disrupt_mode;
+  bit link_down;
+  bit link_edge;
+  kd_pkt recent_down[$];
+  int unsigned n_dropped;
   int unsigned n_sent;
   int unsigned n_ok;
   int unsigned n_cut;
@@ -27,13 +32,25 @@ class kd_stream_sb;
   endfunction
 
   function void sent(kd_pkt p);
-    if (disrupt_mode) p.disrupted = 1;
+    if (disrupt_mode || link_edge) p.disrupted = 1;
+    if (link_down) begin
+      p.disrupted = 1;
+      p.dropped   = 1;
+      recent_down.push_back(p);
+      if (recent_down.size() > 64) void'(recent_down.pop_front());
+    end
     exp_q[p.dest].push_back(p);
     n_sent++;
   endfunction
 
   function void disrupt();
     foreach (exp_q[d]) foreach (exp_q[d][k]) exp_q[d][k].disrupted = 1;
+  endfunction
+
+  // Packets started just before the link came up may also go through
+  function void relax_recent(longint unsigned since);
+    foreach (recent_down[k]) if (recent_down[k].t_first >= since) recent_down[k].dropped = 0;
+    recent_down = {};
   endfunction
 
   function bit equal(const ref byte unsigned a[$], const ref byte unsigned b[]);
@@ -63,6 +80,21 @@ class kd_stream_sb;
         return;
       end
       p = exp_q[dest][0];
+      if (p.dropped) begin
+        void'(exp_q[dest].pop_front());
+        if (d.size() > 0 && (equal(d, p.data) || (cut && prefix(d, p.data)))) begin
+          tb_error($sformatf(
+                   "%s: channel %0d packet #%0d was taken while the link was down and still delivered%s",
+                   name,
+                   dest,
+                   p.uid,
+                   cut ? " (cut)" : ""
+                   ));
+          return;
+        end
+        n_dropped++;
+        continue;
+      end
       if (!cut && equal(d, p.data)) begin
         void'(exp_q[dest].pop_front());
         n_ok++;
@@ -112,8 +144,9 @@ class kd_stream_sb;
     int n;
     n = pending(0);
     if (n != 0) tb_error($sformatf("%s: %0d packets never delivered", name, n));
-    $display("%s: %0d packets sent, %0d delivered whole, %0d cut, %0d lost to link-down", name,
-             n_sent, n_ok, n_cut, n_lost);
+    $display(
+        "%s: %0d packets sent, %0d delivered whole, %0d cut, %0d lost to link-down, %0d taken while down",
+        name, n_sent, n_ok, n_cut, n_lost, n_dropped);
   endfunction
 endclass
 

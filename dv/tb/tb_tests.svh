@@ -28,6 +28,13 @@ class kd_tests;
       "link_down_up": link_down_up();
       "spare_repair": spare_repair();
       "mode_switch_replay": mode_switch_replay();
+      "peer_restart": peer_restart();
+      "link_disable_a": link_disable(0);
+      "link_disable_b": link_disable(1);
+      "reset_first_access": reset_first_access();
+      "axi_single_beat": axi_single_beat();
+      "align_lost_fec0": align_lost(0);
+      "align_lost_fec16": align_lost(2);
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -296,13 +303,9 @@ class kd_tests;
     // the channel delay taken out is PHY_DLY plus the largest lane skew
     $display("worst LL latency %0d cycles with PHY_DLY and skew excluded, %0d with PHY_DLY alone",
              w, w + env.lane[0].max_skew());
-    if (x8) begin
-      // x8 doubles the flit slot; the 14-cycle figure is specified at x16 only
-      $display("RESULT ll_cut_x8 %0d cycles target 14", w);
-    end else begin
-      $display("RESULT ll_cut %0d cycles target 14", w);
-      if (w > 14) tb_error($sformatf("LL latency %0d cycles exceeds 14", w));
-    end
+    // the requirement names no width, so x8 is held to the same 14 cycles
+    $display("RESULT %s %0d cycles target 14", x8 ? "ll_cut_x8" : "ll_cut", w);
+    if (w > 14) tb_error($sformatf("LL latency %0d cycles exceeds 14", w));
     if (env.ll_sb[0].h_lat.n == 0 || env.ll_sb[1].h_lat.n == 0) tb_error("no LL latency samples");
   endtask
 
@@ -345,44 +348,85 @@ class kd_tests;
       tb_error("verdict latency buckets not both hit");
   endtask
 
+  // Payload gaps are labelled by the phase in which they start: a switch, from the MODE_REQ write
+  // until both directions run in the new mode, or recovery from injected errors between switches
+  function void label_gaps(int kind);
+    env.lane[0].gap_kind = kind;
+    env.lane[1].gap_kind = kind;
+  endfunction
+
+  function int gap_of(int kind);
+    return (env.lane[0].kind_gap[kind] > env.lane[1].kind_gap[kind]) ? env.lane[0].kind_gap[kind] :
+        env.lane[1].kind_gap[kind];
+  endfunction
+
+  // Between switches, uncorrectable flits and symbol errors force replays. While a switch runs the
+  // errors stay correctable, so that a payload gap there belongs to the switch alone, and none are
+  // injected when either mode is FEC off.
+  function void walk_errors(int from_fec, int to_fec, bit in_switch);
+    for (int d = 0; d < 2; d++) env.lane[d].uncorr_ppm = in_switch ? 0 : 2000;
+    if (in_switch) symbol_errors(1000, 0, 8);
+    else symbol_errors(10, 0, 2);
+    env.set_errors(!in_switch || (from_fec != 0 && to_fec != 0));
+  endfunction
+
   task mode_walk();
     int steps[6][3];
-    int gap;
+    int fec;
+    int switch_gap;
+    int recovery_gap;
+    int recovery_bound;
     steps = '{'{1, 0, 0}, '{2, 0, 1}, '{2, 1, 0}, '{2, 0, 1}, '{1, 0, 0}, '{0, 0, 1}};
+    // No recovery gap is specified. A lost NAK stops new payload once 64 flits are unacked, until
+    // the timeout replay REPLAY_TIMEOUT cycles after the last ack progress.
+    recovery_bound = 1024 + 4 * env.lane[0].chan_delay() + 64;
     setup(0);
     env.bring_up(0, 0);
     traffic(1, 1, 1, 1);
     env.lls[0].rate_pct = 10;
     env.lls[1].rate_pct = 10;
-    symbol_errors(10, 0, 2);
-    for (int d = 0; d < 2; d++) begin
-      env.lane[d].uncorr_ppm = 2000;
-      env.lane[d].sb_corrupt_ppm = 2000;
-    end
-    env.set_errors(1);
+    for (int d = 0; d < 2; d++) env.lane[d].sb_corrupt_ppm = 2000;
+    fec = 0;
+    walk_errors(fec, fec, 0);
     env.cycles(1000);
-    env.lane[0].gap_track = 1;
-    env.lane[1].gap_track = 1;
+    label_gaps(GAP_RECOVERY);
     foreach (steps[k]) begin
       env.cycles(3000);
+      // a recovery still running when the errors change ends before the request
+      walk_errors(fec, steps[k][0], 1);
+      env.cycles(recovery_bound);
+      label_gaps(GAP_SWITCH);
       request_switch(steps[k][2], steps[k][0], steps[k][1]);
       wait_switch(steps[k][0], steps[k][1], 40000);
+      label_gaps(GAP_RECOVERY);
       env.check_modes(steps[k][0], steps[k][1], "mode_walk");
+      fec = steps[k][0];
+      walk_errors(fec, fec, 0);
     end
     env.cycles(3000);
-    gap = env.lane[0].max_payload_gap;
-    if (env.lane[1].max_payload_gap > gap) gap = env.lane[1].max_payload_gap;
-    env.lane[0].gap_track = 0;
-    env.lane[1].gap_track = 0;
+    label_gaps(GAP_NONE);
     for (int d = 0; d < 2; d++)
       $display(
-          "%s: longest gap between payload flits %0d cycles, ending at cycle %0d",
+          "%s: longest payload gap %0d cycles in a switch (ending @%0d), %0d cycles in recovery (ending @%0d)",
           env.lane[d].name,
-          env.lane[d].max_payload_gap,
-          env.lane[d].max_gap_at
+          env.lane[d].kind_gap[GAP_SWITCH],
+          env.lane[d].kind_gap_at[GAP_SWITCH],
+          env.lane[d].kind_gap[GAP_RECOVERY],
+          env.lane[d].kind_gap_at[GAP_RECOVERY]
       );
-    $display("RESULT mode_walk_gap %0d cycles target 256", gap);
-    if (gap > 256) tb_error($sformatf("%0d cycles without payload", gap));
+    switch_gap   = gap_of(GAP_SWITCH);
+    recovery_gap = gap_of(GAP_RECOVERY);
+    $display("RESULT mode_walk_gap %0d cycles target 256", switch_gap);
+    $display("RESULT mode_walk_recovery_gap %0d cycles, no bound stated, derived bound %0d",
+             recovery_gap, recovery_bound);
+    if (switch_gap > 256)
+      tb_error($sformatf("%0d cycles without payload during a switch", switch_gap));
+    if (recovery_gap > recovery_bound)
+      tb_error($sformatf(
+               "%0d cycles without payload in recovery from errors, derived bound %0d",
+               recovery_gap,
+               recovery_bound
+               ));
     for (int d = 0; d < 2; d++)
       if (env.lane[d].switches.size() != 6)
         tb_error($sformatf(
@@ -869,5 +913,472 @@ class kd_tests;
     finish_traffic(0, 0, 0);
     for (int d = 0; d < 2; d++)
       if (env.lane[d].n_replays == 0) tb_error($sformatf("%s: no replay seen", env.lane[d].name));
+  endtask
+
+  // LINK-DOWN, RESET AND RESTART
+  function void set_ll_rate(int pct);
+    env.lls[0].rate_pct = pct;
+    env.lls[1].rate_pct = pct;
+  endfunction
+
+  // Traffic taken after link-up must flow again: both sinks and both managers make progress
+  task check_resumed(string what, int n);
+    int unsigned pkts[2];
+    int unsigned done[2];
+    for (int i = 0; i < 2; i++) begin
+      pkts[i] = env.sink[i].n_pkts;
+      done[i] = env.mgr[i].n_b + env.mgr[i].n_r;
+    end
+    env.cycles(n);
+    for (int i = 0; i < 2; i++) begin
+      if (env.src[1-i].en && env.sink[i].n_pkts == pkts[i])
+        tb_error($sformatf(
+                 "%s: no stream packet reached %s in %0d cycles", what, env.side_name[i], n));
+      if (env.mgr[i].wr_en && env.mgr[i].n_b + env.mgr[i].n_r == done[i])
+        tb_error($sformatf("%s: no AXI response at %s in %0d cycles", what, env.side_name[i], n));
+    end
+  endtask
+
+  task wait_down(int i, int timeout, string what);
+    int n;
+    n = 0;
+    while (env.n_downs[i] == 0 && n < timeout) begin
+      env.cycles(1);
+      n++;
+    end
+    if (env.n_downs[i] == 0)
+      tb_error($sformatf("%s: no link-down at %s within %0d cycles", what, env.side_name[i], timeout
+               ));
+  endtask
+
+  task report_down_outcome();
+    bit [31:0] v[2];
+    read_both(REG_CNT_LL_FLUSH, v);
+    for (int i = 0; i < 2; i++)
+      $display(
+          "%s: %0d AXI requests ended across a link-down (%0d SLVERR B, %0d SLVERR R beats), %0d cut packets received, %0d aborted LL verdicts received, CNT_LL_FLUSH %0d",
+          env.side_name[i],
+          env.mgr[i].n_cut_done,
+          env.mgr[i].n_slverr_b,
+          env.mgr[i].n_slverr_r,
+          env.sink[i].n_cut,
+          env.ll_sb[1-i].n_verdicts[LLV_ABORTED],
+          v[i]
+      );
+  endtask
+
+  // Adapter B alone is reset under saturated traffic; A must see the restart and take the link down
+  task peer_restart();
+    longint unsigned t_reset;
+    longint unsigned t_enable;
+    longint unsigned t_left_up;
+    int bound;
+    int detect;
+    setup(32);
+    env.bring_up(1, 0);
+    env.track_link_down();
+    traffic(1, 1, 1, 1);
+    set_ll_rate(30);
+    env.cycles(4000);
+
+    tb_note("reset of B alone");
+    t_reset = tb_cycle;
+    env.reset_side(1);
+    env.cycles(20);
+    env.rst_hold[1] = 0;
+    env.apb[1].write(REG_MODE_REQ, 32'h1);
+    env.apb[1].write(REG_CTRL, 32'h1);
+    t_enable = tb_cycle;
+
+    // the peer's PARAM is sent at once and again every 512 cycles
+    bound = 512 + env.lane[1].sb_dly + 64;
+    t_left_up = 0;
+    for (int n = 0; n < 40000 && env.n_downs[0] == 0; n++) begin
+      if (t_left_up == 0 && !env.vif[0].link_up) t_left_up = tb_cycle;
+      env.cycles(1);
+    end
+    if (env.n_downs[0] == 0) begin
+      tb_error("A never took the link down after the restart of B");
+      env.status();
+      return;
+    end
+    detect = int'(env.down_at[0] - t_enable);
+    $display(
+        "A left the up state %0d cycles after the reset of B and took the link down %0d cycles after it",
+        (t_left_up == 0) ? -1 : int'(t_left_up - t_reset), int'(env.down_at[0] - t_reset));
+    $display(
+        "RESULT peer_restart_detect %0d cycles after LINK_EN of B, no bound stated, derived bound %0d",
+        detect, bound);
+    if (detect > bound)
+      tb_error($sformatf(
+               "A took the link down %0d cycles after B was enabled again, derived bound %0d",
+               detect,
+               bound
+               ));
+
+    env.wait_link(60000, "after the restart of B");
+    env.rearm_link_down(0);
+    env.rearm_link_down(1);
+    check_resumed("after the restart of B", 4000);
+    finish_traffic(0, 0, 0);
+    report_down_outcome();
+    if (env.mgr[0].n_cut_done == 0) tb_error("no request of A was outstanding at the link-down");
+  endtask
+
+  // Firmware clears LINK_EN on one side under saturated traffic, then sets it again
+  task link_disable(int side);
+    bit [31:0] v[2];
+    longint unsigned t_write;
+    int peer;
+    int own;
+    int far_delay;
+    int far_bound;
+    peer = 1 - side;
+    setup(0);
+    env.bring_up(side == 0 ? 0 : 2, 0);
+    env.track_link_down();
+    traffic(1, 1, 1, 1);
+    set_ll_rate(30);
+    env.cycles(4000);
+
+    tb_note($sformatf("LINK_EN of %s cleared", env.side_name[side]));
+    env.apb[side].write(REG_CTRL, 32'h0);
+    t_write = tb_cycle;
+    wait_down(side, 2000, "LINK_EN cleared");
+    wait_down(peer, 4000, "DOWN from the peer");
+    if (env.n_downs[side] == 0 || env.n_downs[peer] == 0) begin
+      env.status();
+      return;
+    end
+    // one DOWN message over the sideband, with room for a message already being sent
+    far_bound = env.lane[side].sb_dly + 64;
+    own = int'(env.down_at[side]) - int'(t_write);
+    far_delay = int'(env.down_at[peer]) - int'(env.down_at[side]);
+    $display(
+        "RESULT %s_down %0d cycles at %s after the write, %0d more at %s, no bound stated, derived bound %0d and %0d",
+        side ? "link_disable_b" : "link_disable_a", own, env.side_name[side], far_delay,
+        env.side_name[peer], 64, far_bound);
+    if (own > 64)
+      tb_error(
+          $sformatf(
+          "%s took the link down %0d cycles after LINK_EN was cleared", env.side_name[side], own));
+    if (far_delay > far_bound)
+      tb_error($sformatf(
+               "%s took the link down %0d cycles after %s, derived bound %0d",
+               env.side_name[peer],
+               far_delay,
+               env.side_name[side],
+               far_bound
+               ));
+
+    env.cycles(3000);
+    read_both(REG_CNT_STREAM_DROP, v);
+    for (int i = 0; i < 2; i++)
+      if (v[i] == 0)
+        tb_error($sformatf(
+                 "CNT_STREAM_DROP of %s is 0 with input offered while the link was down",
+                 env.side_name[i]
+                 ));
+    for (int i = 0; i < 2; i++)
+      if (env.vif[i].link_up)
+        tb_error($sformatf(
+                 "link up at %s with LINK_EN of %s clear", env.side_name[i], env.side_name[side]));
+
+    env.apb[side].write(REG_CTRL, 32'h1);
+    env.wait_link(60000, "after LINK_EN set again");
+    env.rearm_link_down(0);
+    env.rearm_link_down(1);
+    check_resumed("after LINK_EN set again", 4000);
+    finish_traffic(0, 0, 0);
+    report_down_outcome();
+    for (int i = 0; i < 2; i++)
+      if (env.mgr[i].n_cut_done == 0)
+        tb_error($sformatf("no request of %s ended across the link-down", env.side_name[i]));
+  endtask
+
+  // What is presented on every input port in the first cycle after the reset of side i ends
+  kd_apb_req first_apb;
+  kd_axi_req first_w;
+  kd_axi_req first_r;
+  kd_pkt first_pkt;
+  kd_ll_msg first_ll;
+  longint unsigned first_cycle;
+
+  function void first_arm(int i);
+    first_apb = new();
+    first_apb.addr = REG_ID;
+    env.apb[i].q.push_front(first_apb);
+    env.mgr[i].aw_gap_pct = 0;
+    env.mgr[i].ar_gap_pct = 0;
+    env.mgr[i].w_gap_pct = 0;
+    env.src[i].pkt_gap_pct = 0;
+    env.src[i].gap_pct = 0;
+    env.lls[i].rate_pct = 100;
+  endfunction
+
+  // Called one cycle after the reset of side i was released
+  function void first_capture(int i);
+    first_cycle = tb_cycle - 1;
+    first_w = env.mgr[i].aw_cur;
+    first_r = env.mgr[i].ar_cur;
+    first_pkt = env.src[i].cur;
+    first_ll = env.lls[i].cur;
+    if (first_w == null || !env.vif[i].s_awvalid || first_r == null || !env.vif[i].s_arvalid ||
+        first_pkt == null || !env.vif[i].s_tvalid || first_ll == null || !env.vif[i].ll_valid ||
+        !env.vif[i].psel)
+      tb_error($sformatf(
+               "%s: an input port was idle in the first cycle after reset", env.side_name[i]));
+  endfunction
+
+  // APB completes normally, AXI gets SLVERR, the stream packet is dropped and counted, and the LL
+  // message waits for link-up
+  task first_outcome(int i);
+    bit [31:0] v;
+    int n;
+    n = 0;
+    while (!first_apb.done && n < 100) begin
+      env.cycles(1);
+      n++;
+    end
+    if (!first_apb.done || first_apb.rdata != ID_VALUE || first_apb.slverr)
+      tb_error($sformatf(
+               "%s: APB read of ID in the first cycle after reset: done %0d data %08h PSLVERR %0d",
+               env.side_name[i],
+               first_apb.done,
+               first_apb.rdata,
+               first_apb.slverr
+               ));
+    else
+      $display(
+          "%s: APB read of ID presented in the first cycle after reset, done %0d cycles later",
+          env.side_name[i],
+          first_apb.t_done - first_cycle
+      );
+    n = 0;
+    while (!(first_w.responded && first_r.responded) && n < 3000) begin
+      env.cycles(1);
+      n++;
+    end
+    if (!first_w.responded || first_w.resp_got != RESP_SLVERR)
+      tb_error($sformatf(
+               "%s: write presented in the first cycle after reset: answered %0d resp %0d, expected SLVERR",
+               env.side_name[i],
+               first_w.responded,
+               first_w.resp_got
+               ));
+    if (!first_r.responded || first_r.resp_got != RESP_SLVERR || first_r.r_got != int'(first_r.len) + 1)
+      tb_error($sformatf(
+               "%s: read presented in the first cycle after reset: answered %0d resp %0d with %0d of %0d beats, expected SLVERR",
+               env.side_name[i],
+               first_r.responded,
+               first_r.resp_got,
+               first_r.r_got,
+               int'(first_r.len) + 1
+               ));
+    $display("%s: AW accepted %0d and AR %0d cycles after the first cycle out of reset",
+             env.side_name[i], first_w.t_issue - first_cycle, first_r.t_issue - first_cycle);
+    n = 0;
+    while (env.src[i].cur == first_pkt && n < 3000) begin
+      env.cycles(1);
+      n++;
+    end
+    if (env.src[i].cur == first_pkt || !first_pkt.dropped)
+      tb_error($sformatf(
+               "%s: stream packet presented in the first cycle after reset was not taken and dropped",
+               env.side_name[i]
+               ));
+    env.apb[i].read(REG_CNT_STREAM_DROP, v);
+    if (v == 0) tb_error($sformatf("%s: CNT_STREAM_DROP is 0 after reset", env.side_name[i]));
+    if (first_ll.t_acc != 0)
+      tb_error($sformatf("%s: LL message taken before link-up", env.side_name[i]));
+  endtask
+
+  // The LL message offered since reset is taken after link-up and delivered
+  task first_ll_check(int i);
+    int n;
+    n = 0;
+    while (!first_ll.placed && n < 2000) begin
+      env.cycles(1);
+      n++;
+    end
+    if (!first_ll.placed)
+      tb_error($sformatf("%s: LL message offered since reset was never sent", env.side_name[i]));
+    else if (first_ll.t_acc + UP_EDGE < env.up_at[i])
+      tb_error($sformatf(
+               "%s: LL message taken @%0d before link-up @%0d",
+               env.side_name[i],
+               first_ll.t_acc,
+               env.up_at[i]
+               ));
+  endtask
+
+  task reset_first_access();
+    env.commit_channel();
+
+    // both adapters out of reset together
+    tb_note("reset of both");
+    for (int i = 0; i < 2; i++) begin
+      env.rst_hold[i] = 1;
+      env.local_reset(i);
+      env.is_down[i] = 1;
+      env.from_reset[i] = 1;
+    end
+    traffic(1, 1, 1, 1);
+    env.cycles(20);
+    first_arm(0);
+    first_arm(1);
+    env.rst_hold[0] = 0;
+    env.rst_hold[1] = 0;
+    env.cycles(1);
+    first_capture(0);
+    first_outcome(0);
+    traffic(1, 1, 1, 1);
+    set_ll_rate(20);
+    env.bring_up(0, 0);
+    env.track_link_down();
+    first_ll_check(0);
+    env.cycles(3000);
+
+    // each adapter alone, under traffic
+    for (int i = 0; i < 2; i++) begin
+      tb_note($sformatf("reset of %s alone", env.side_name[i]));
+      env.reset_side(i);
+      env.cycles(20);
+      first_arm(i);
+      env.rst_hold[i] = 0;
+      env.cycles(1);
+      first_capture(i);
+      first_outcome(i);
+      traffic(1, 1, 1, 1);
+      set_ll_rate(20);
+      env.apb[i].write(REG_MODE_REQ, 32'h0);
+      env.apb[i].write(REG_CTRL, 32'h1);
+      wait_down(1 - i, 4000, $sformatf("restart of %s", env.side_name[i]));
+      env.wait_link(60000, $sformatf("after the reset of %s", env.side_name[i]));
+      env.rearm_link_down(0);
+      env.rearm_link_down(1);
+      first_ll_check(i);
+      check_resumed($sformatf("after the reset of %s", env.side_name[i]), 3000);
+    end
+    finish_traffic(0, 0, 0);
+    report_down_outcome();
+  endtask
+
+  // The subordinate takes an AW with its W beat, or an AR, in every cycle one is offered below the
+  // limit of 32 outstanding
+  task axi_single_beat();
+    real wr;
+    real rd;
+    real w;
+    longint unsigned offered;
+    longint unsigned taken;
+    setup(0);
+    env.bring_up(0, 0);
+    traffic(1, 0, 0, 1);
+    for (int i = 0; i < 2; i++) begin
+      env.mgr[i].single_beat = 1;
+      env.mgr[i].rd_en = 0;
+    end
+    env.cycles(2000);
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 2; i++) env.mgr[i].win_on = 1;
+      env.cycles(6000);
+      for (int i = 0; i < 2; i++) env.mgr[i].win_on = 0;
+      offered = 0;
+      taken   = 0;
+      for (int i = 0; i < 2; i++) begin
+        offered += (k == 0) ? env.mgr[i].win_aw_offered : env.mgr[i].win_ar_offered;
+        taken += (k == 0) ? env.mgr[i].win_aw_taken : env.mgr[i].win_ar_taken;
+      end
+      if (k == 0) begin
+        w = 0.0;
+        for (int i = 0; i < 2; i++) w += real'(env.mgr[i].win_w_taken);
+        wr = (offered == 0) ? 0.0 : real'(taken) / real'(offered);
+        // each write has one W beat, so fewer W than AW handshakes also slow the writes
+        if (offered > 0 && w / real'(offered) < wr) wr = w / real'(offered);
+        $display("single-beat writes: %0d AW offered, %0d taken, %0.0f W beats taken", offered,
+                 taken, w);
+        for (int i = 0; i < 2; i++) begin
+          env.mgr[i].wr_en = 0;
+          env.mgr[i].rd_en = 1;
+        end
+        env.cycles(1500);
+      end else begin
+        rd = (offered == 0) ? 0.0 : real'(taken) / real'(offered);
+        $display("single-beat reads: %0d AR offered, %0d taken", offered, taken);
+      end
+    end
+    finish_traffic(0, 0, 0);
+    $display("RESULT axi_single_beat_write %0.2f per offered cycle target 1.00", wr);
+    $display("RESULT axi_single_beat_read %0.2f per offered cycle target 1.00", rd);
+    if (wr < 1.0)
+      tb_error($sformatf("single-beat writes taken in %0.2f of the cycles offered", wr));
+    if (rd < 1.0) tb_error($sformatf("single-beat reads taken in %0.2f of the cycles offered", rd));
+  endtask
+
+  // Every lane from A to B slips by one cycle under traffic; the link must retrain with nothing lost
+  task align_lost(int fec);
+    bit [31:0] retrains[2];
+    bit [31:0] v[2];
+    longint unsigned t_slip;
+    longint unsigned t_left;
+    int detect_bound;
+    int n;
+    setup(0);
+    env.bring_up(fec, 0);
+    env.track_link_down();
+    traffic(1, 1, 1, 1);
+    set_ll_rate(20);
+    env.cycles(3000);
+    read_both(REG_CNT_RETRAIN, retrains);
+
+    // a misaligned receiver makes copies from the wrong bytes, which the lane model cannot predict
+    env.ll_force_relax[0] = 1;
+    env.lane[0].slip = 1;
+    env.ll_sb[0].chan_delay = env.lane[0].chan_delay();
+    t_slip = tb_cycle;
+    tb_note("lanes A>B slip by one cycle");
+
+    // FEC on: 8 uncorrectable statuses, with 40 cycles for the decoder. FEC off: REPLAY_LIMIT
+    // replays without progress, each after at most REPLAY_TIMEOUT cycles, after a NAK round trip.
+    detect_bound = (fec == 0) ? 9 * 1024 + 4 * env.lane[0].chan_delay() + 64 : 8 * 4 + 40 + 64;
+    n = 0;
+    while (env.vif[0].link_up && env.vif[1].link_up && n < detect_bound + 20000) begin
+      env.cycles(1);
+      n++;
+    end
+    t_left = tb_cycle;
+    if (env.vif[0].link_up && env.vif[1].link_up) begin
+      tb_error($sformatf("link still up %0d cycles after the slip", n));
+      return;
+    end
+    n = 0;
+    while (!(env.vif[0].link_up && env.vif[1].link_up) && n < 16384 + 2000) begin
+      env.cycles(1);
+      n++;
+    end
+    $display("RESULT align_lost_fec%0d_detect %0d cycles bound %0d", fec_t(fec) * 2,
+             int'(t_left - t_slip), detect_bound);
+    $display("RESULT align_lost_fec%0d_retrain %0d cycles bound 16384", fec_t(fec) * 2, n);
+    if (int'(t_left - t_slip) > detect_bound)
+      tb_error($sformatf(
+               "retrain started %0d cycles after the slip, bound %0d", t_left - t_slip, detect_bound
+               ));
+    if (!(env.vif[0].link_up && env.vif[1].link_up)) begin
+      tb_error($sformatf("link not up again %0d cycles after the retrain started", n));
+      env.status();
+      return;
+    end
+    if (n > 16384) tb_error($sformatf("retrain took %0d cycles, bound 16384", n));
+    env.cycles(500);
+    env.ll_force_relax[0] = 0;
+    check_resumed("after the retrain", 3000);
+    finish_traffic(0, 0, 0);
+    read_both(REG_CNT_RETRAIN, v);
+    if (v[0] == retrains[0] && v[1] == retrains[1])
+      tb_error("CNT_RETRAIN did not move on either side");
+    for (int i = 0; i < 2; i++)
+      if (env.n_downs[i] != 0)
+        tb_error($sformatf("%s took the link down instead of retraining", env.side_name[i]));
   endtask
 endclass

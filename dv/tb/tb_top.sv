@@ -146,6 +146,102 @@ module tb_top;
     );
   end
 
+  // RESET
+  // Every ready and valid output is low while i_rst_n is low and in the first cycle after it rises.
+  // The first cycle of the run is left out: no clock edge has reset the logic yet.
+  for (genvar s = 0; s < 2; s++) begin : g_reset_check
+    logic rst_n_q;
+    logic in_reset;
+
+    always_ff @(posedge clk) rst_n_q <= side_if[s].rst_n;
+    assign in_reset = !side_if[s].rst_n || !rst_n_q;
+    a_pready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].pready)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_apb_pready high in reset or the first cycle after", s ? "B" : "A"));
+    a_s_awready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].s_awready)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_s_axi_awready high in reset or the first cycle after", s ? "B" : "A"));
+    a_s_wready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].s_wready)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_s_axi_wready high in reset or the first cycle after", s ? "B" : "A"));
+    a_s_arready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].s_arready)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_s_axi_arready high in reset or the first cycle after", s ? "B" : "A"));
+    a_m_bready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].m_bready)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_m_axi_bready high in reset or the first cycle after", s ? "B" : "A"));
+    a_m_rready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].m_rready)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_m_axi_rready high in reset or the first cycle after", s ? "B" : "A"));
+    a_s_tready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].s_tready)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_s_axis_tready high in reset or the first cycle after", s ? "B" : "A"));
+    a_ll_ready_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].ll_ready)
+    else
+      kd_tb_pkg::tb_error($sformatf(
+                          "%s: o_ll_ready high in reset or the first cycle after", s ? "B" : "A"));
+    a_s_bvalid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].s_bvalid)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_s_axi_bvalid high in reset or the first cycle after", s ? "B" : "A"));
+    a_s_rvalid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].s_rvalid)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_s_axi_rvalid high in reset or the first cycle after", s ? "B" : "A"));
+    a_m_awvalid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].m_awvalid)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_m_axi_awvalid high in reset or the first cycle after", s ? "B" : "A"));
+    a_m_wvalid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].m_wvalid)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_m_axi_wvalid high in reset or the first cycle after", s ? "B" : "A"));
+    a_m_arvalid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].m_arvalid)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_m_axi_arvalid high in reset or the first cycle after", s ? "B" : "A"));
+    a_m_tvalid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].m_tvalid)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_m_axis_tvalid high in reset or the first cycle after", s ? "B" : "A"));
+    a_llo_valid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].llo_valid)
+    else
+      kd_tb_pkg::tb_error($sformatf(
+                          "%s: o_llo_valid high in reset or the first cycle after", s ? "B" : "A"));
+    a_llv_valid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].llv_valid)
+    else
+      kd_tb_pkg::tb_error($sformatf(
+                          "%s: o_llv_valid high in reset or the first cycle after", s ? "B" : "A"));
+    a_sb_tx_valid_reset :
+    assert property (@(posedge clk) disable iff (kd_tb_pkg::tb_cycle < 2) in_reset |-> !side_if[s].sb_tx_valid)
+    else
+      kd_tb_pkg::tb_error(
+          $sformatf("%s: o_sb_tx_valid high in reset or the first cycle after", s ? "B" : "A"));
+  end
+
   // TEST
   initial begin
     kd_tb_pkg::kd_env env;
