@@ -244,14 +244,16 @@ one proof running side by side.
    * - retry ``prove``, ``cover``
      - 7, 4
    * - tx_msgq ``window``, ``messages``, ``order``, ``cover``
-     - 62, 72, 76, 13
+     - 137, 177, 193, 147
    * - rx_msgbuf ``control``, ``order``, ``cover``
      - 7, 180, 10
 
 The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof. A whole
 ``make formal`` took 5 minutes 42 seconds while the load average of the machine fell from 17 to 3, and
 18 minutes at a load average of 20 to 35, so the times grow with load. Every task has a time limit of 30
-minutes (``timeout`` in its ``.sby`` file), and a task that reaches it fails.
+minutes (``timeout`` in its ``.sby`` file), and a task that reaches it fails. The ``tx_msgq`` times are
+those of the queue with its column RAMs at a load average of about 30. At a load average of 45 its
+``window`` and ``messages`` tasks took 464 and 415 seconds.
 
 Failures
 --------
