@@ -253,7 +253,8 @@ The receive ``order`` task takes about three minutes, above the two minutes we a
 18 minutes at a load average of 20 to 35, so the times grow with load. Every task has a time limit of 30
 minutes (``timeout`` in its ``.sby`` file), and a task that reaches it fails. The ``tx_msgq`` times are
 those of the queue with its column RAMs at a load average of about 30. At a load average of 45 its
-``window`` and ``messages`` tasks took 464 and 415 seconds.
+``window`` and ``messages`` tasks took 464 and 415 seconds, and ``order`` and ``cover`` reached the
+30-minute limit and failed that run.
 
 Failures
 --------
