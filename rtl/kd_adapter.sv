@@ -153,6 +153,8 @@ module kd_adapter
   logic abort;
   logic link_down;
   logic rx_drained;
+  logic rs_dec_idle;
+  logic link_rx_idle;
   kd_mode_t mode;
   logic sw_req;
   kd_mode_t sw_mode;
@@ -526,8 +528,8 @@ module kd_adapter
   );
 
   // LL PORT
-  // The decoder and the receive link layer do not report idle yet, so stale LL copies are not swept.
-  assign rx_drained = 1'b0;
+  // No verdict can follow once the decoder and the receive link layer hold no flit
+  assign rx_drained = rs_dec_idle && link_rx_idle;
 
   kd_ll_port u_ll_port (
       .i_clk       (i_clk),
@@ -713,7 +715,8 @@ module kd_adapter
       .o_beat_valid  (dec_beat_valid),
       .o_beat        (dec_beat),
       .o_beat_idx    (dec_beat_idx),
-      .o_beat_slot   (dec_beat_slot)
+      .o_beat_slot   (dec_beat_slot),
+      .o_idle        (rs_dec_idle)
   );
 
   // LINK RECEIVE
@@ -764,7 +767,8 @@ module kd_adapter
       .o_evt_crc_fail     (evt_crc_fail),
       .o_evt_uncorr       (evt_uncorr),
       .o_evt_corr_symbols (evt_corr_symbols),
-      .o_evt_ll_poison    (link_rx_poison)
+      .o_evt_ll_poison    (link_rx_poison),
+      .o_idle             (link_rx_idle)
   );
 
   // ASSERTIONS

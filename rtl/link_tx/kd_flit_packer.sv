@@ -315,7 +315,8 @@ module kd_flit_packer
         SW_IDLE: begin
           if (i_sw_req && up_r) begin
             sw_target_r  <= i_sw_mode;
-            sw_seq_r     <= i_next_seq - kd_seq_t'(1);
+            // a flit decided in the request cycle is not yet in the drain, so count it
+            sw_seq_r     <= o_new_valid ? i_next_seq : i_next_seq - kd_seq_t'(1);
             ctrl_index_r <= '0;
             if (bulk_end_word(i_sw_mode.fec) < bulk_end_word(tx_mode_r.fec)) sw_state_r <= SW_WAIT;
             else sw_state_r <= SW_CTRL;

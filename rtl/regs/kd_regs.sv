@@ -348,7 +348,8 @@ module kd_regs
     end
   end
 
-  assign o_pready  = ready_r;
+  // ready_r is set a cycle ahead, so it is gated by the reset of the cycle itself
+  assign o_pready  = ready_r && i_rst_n;
   assign o_prdata  = prdata_r;
   assign o_pslverr = pslverr_r && i_psel && i_penable;
 
