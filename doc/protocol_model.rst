@@ -496,10 +496,11 @@ Findings
        once. A corrupted idle flit then brings a NAK, and flit 0 is replayed
        after the switch in the smaller mode (7 steps, five of them clock
        cycles).
-     - The drain must cover a flit decided in the cycle of the request. This
-       is an RTL fault in ``kd_flit_packer``, listed as a known issue. The
-       model follows the specification, and the copy named
-       ``retry_pipe_drain_misses_request_cycle`` keeps the RTL's capture. A
+     - The drain must cover a flit decided in the cycle of the request.
+       ``kd_flit_packer`` now takes ``i_next_seq`` itself when a new flit is
+       decided in the request cycle. The model follows the specification, and
+       the copy named ``retry_pipe_drain_misses_request_cycle`` keeps the old
+       capture. A
        probe in a copy of the transmit link testbench, with the request in the
        decision cycle of flit 22 (packed to word 62) and that flit and its NAK
        lost, saw the first control flit leave with flit 22 unacked and
@@ -531,7 +532,11 @@ Directed tests
 --------------
 
 Each finding becomes a directed test of the retry, receive and training logic.
-Faults are injected by the lane model.
+Faults are injected by the lane model. The table gives each case as the
+top-level test must run it. None of these tests has been written under its own
+name yet. Related cases run in existing tests (``dr7_nak_wrap``,
+``lost_ack_timeout``, ``mode_switch_replay``, ``dr1_replay_bulk_w1`` and
+``link_tx_retry``), and ``known_issues.rst`` lists the rest as not built.
 
 .. list-table::
    :header-rows: 1

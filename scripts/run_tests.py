@@ -16,7 +16,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O3",
-    "-CFLAGS", "-O1", "rtl/lint.vlt",
+    # Hot code at -O1; rarely run code (constructors, coverage tables) stays at the -O0 default, because
+    # -O1 on the top-level testbench's largest constructor takes longer than the rest of the build
+    "-MAKEFLAGS", "OPT_FAST=-O1", "rtl/lint.vlt",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 FAIL_MARKS = ("TEST FAILED", "Assertion failed", "%Error", "%Fatal")
