@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and got only the requirements
 and the plan. They worked concrete cases through it and reported faults they could show. A second review of
-the plan added cases R1 to R5, and the protocol models added the cases marked M. The table keeps each
+the plan added cases R1 to R5, the protocol models added the cases marked M, and top-level runs and
+reasoning about link-down and resets added the cases marked L. The table keeps each
 failing case, its severity, the fix now in the specification, and the test or run that covers it. Whether a
 covering test passes today is in ``known_issues.rst``.
 
@@ -153,3 +154,54 @@ covering test passes today is in ``known_issues.rst``.
      - LL ready is low while the next slot is reserved, and at most one inserted LL flit precedes each stored
        flit with bulk in words 1 to 15.
      - ``make model`` (replay_ll), ``link_tx_retry``
+   * - M6
+     - A switch request to less slot space arrives in the cycle in which the packer decides a new flit
+       packed for the larger space. The drain waited only for the flit before it, so when that flit and its
+       NAK were lost, it was replayed after the switch in the smaller mode.
+     - high
+     - The drain also covers a flit decided in the request cycle.
+     - ``make model`` (retry_pipe); the directed test ``mode_switch_request_cycle`` is not written yet
+   * - M7
+     - A accepts B's switch to less slot space and finishes its countdown before B hears the acknowledge.
+       If each adapter reported only its transmitter's progress, a retrain would come up in the new mode
+       and B would replay a flit packed for the larger space in it.
+     - high
+     - The switch-unfinished bit of an adapter covers its receiver as well as its transmitter.
+     - ``make model`` (mode_retrain)
+   * - L1
+     - With FEC off, a replayed flit is corrupted again after its NAK. The receiver sends one NAK per error
+       episode, so only the 1,024-cycle replay timer recovers, and payload stops for about 740 cycles
+       (``mode_walk`` at seed 5).
+     - medium
+     - The replay timer resets to 384 cycles, about two and a half round trips, and the specification
+       states the recovery gap as ``REPLAY_TIMEOUT`` plus 32 cycles per loss that a NAK cannot report.
+     - ``mode_walk.req`` (reports switch and recovery gaps apart), ``regs_apb``
+   * - L2
+     - The peer is held in reset and its sideband is quiet, so no PARAM arrives. The specification gave no
+       bound on how soon the other adapter takes its link down.
+     - medium
+     - Both ends send ALIVE on an idle sideband, and 2,048 cycles without a good sideband message take the
+       link down.
+     - ``lane_train_peer_reset``, ``peer_restart``
+   * - L3
+     - Flit alignment is lost with FEC off. Only uncorrectable statuses counted, so the loss was found only
+       through the replay limit.
+     - medium
+     - Eight flits in a row that are uncorrectable or fail their CRC after correction start a retrain, in
+       every FEC mode.
+     - ``lane_train_align_lost_off``, ``lane_train_align_lost_p16``, ``align_lost_fec0``,
+       ``align_lost_fec16``
+   * - L4
+     - A link-down in the middle of a message left its start sent and its rest queued. After link-up the
+       rest would leave without its start.
+     - high
+     - The transmit class queues drop everything while the link is down, partly sent messages included,
+       and the planner restarts from its reset state.
+     - ``link_down_up``, ``reset_a_mid_traffic``, ``formal_tx_msgq``, ``link_tx_retry``
+   * - L5
+     - At link-down the LL port gave pending copies their aborted verdict after a fixed 64 cycles, and a
+       receiver verdict arriving later was dropped.
+     - medium
+     - The LL port sweeps pending copies only when the decoder and the receive link layer report idle, and
+       passes on every receiver verdict.
+     - ``bridge_ll``, ``formal_ll_join``
