@@ -91,9 +91,10 @@ module kd_fv_retry_timer
       hdr_ack_r   <= '0;
       hdr_nak_r   <= 1'b0;
     end else begin
-      hdr_valid_r <= i_peer_ack_valid;
+      // a header seen at init belongs to the old link and is dropped
+      hdr_valid_r <= i_peer_ack_valid && !i_init;
       hdr_ack_r   <= i_peer_ack;
-      hdr_nak_r   <= i_peer_nak;
+      hdr_nak_r   <= i_peer_nak && !i_init;
     end
   end
 
