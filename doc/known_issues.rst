@@ -2,9 +2,10 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built and weaknesses found by
-reasoning or by a probe. Each line gives the reason. A test named here stays in ``dv/tests.list`` and is
-listed in ``dv/known_failures.list``, so it runs in every ``make test`` and its failure is reported without
-failing CI.
+reasoning or by a probe. Each line gives the reason. A failing test stays in ``dv/tests.list`` and is named
+in ``dv/known_failures.list``, so it runs in every ``make test`` and its failure is reported without failing
+CI. The same list names the coverage target (``coverage``) and each surviving mutant (``mutant_<id>``) while
+they are missed. Figures are from ``make test`` on seed 1 unless a line says otherwise.
 
 Failing tests and missed targets
 --------------------------------
@@ -16,32 +17,66 @@ Failing tests and missed targets
    * - item
      - reason
    * - ``stream_goodput``
-     - Stream only, 1,024-byte packets, 16 parity, errors in every codeword, ``PHY_DLY=32``: 92.5% of
-       207.36 Gb/s with one channel and 96.3% with four, against 97%, with zero replays. The packer alone
-       fills 97.8% of the slot space with one channel (``link_tx_packer_1ch``); where the rest is lost at
-       the top level has not been found.
-   * - ``reset_a_mid_traffic``, ``link_down_up``
-     - At link-down the transmit class queues keep a message whose start has already been sent, and its
-       assertion ``a_valid_stable`` fires when the bridges drop their valid. After link-up the rest of that
-       message would be sent without its start. The queues must drop partial messages at link-down.
-   * - Mutants of six units
-     - The rows drawn for ``kd_flit_packer``, ``kd_retry``, ``kd_rs_dec``, ``kd_lane``, ``kd_train`` and
-       ``kd_regs`` (14 to 30) are in the table but not yet in CI. Mutants 14, 15 and 16 of the packer survive
-       ``link_tx_packer``: a tie in the credit report selection, the continuation test of the two-fragment
-       rule, and one extra loop pass in the credit report. Mutant 15 shows a gap in the packer test, which
-       needs a case where the rule decides. Mutants 17 and 18 of ``kd_retry`` are killed; 19 to 30 had not
-       finished their run.
+     - Stream only, 1,024-byte packets, 16 parity, errors in every codeword, ``PHY_DLY=32``: 90.8% of
+       207.36 Gb/s with one channel and 96.99% with four, against 97% on both, with zero replays. Before the
+       packer was pipelined and the receive buffer freed a line at its read, the figures were 92.5% and 96.3%.
+       The packer alone fills 97.8% of the slot space with one channel (``link_tx_packer_1ch``). The test now
+       prints the credit loop by stage and where the slot space goes (``dv/tb/tb_credit_loop.svh``), but that
+       breakdown has not been read yet, so the loss with one channel is not located. Two attempts were made
+       at the target, the second one this round.
+   * - ``ll_cut_x8``
+     - The LL latency requirement is 14 cycles and names no width. At x8 the flit slot is 8 cycles and beat 0
+       takes two, and the test measures 18 cycles.
+   * - ``reset_a_mid_traffic.s3``
+     - At seed 3 (cycle 5733) the LL output of A reuses receive index 13 after A's reset, while the B to A
+       scoreboard still holds the copy with that index from before the reset. Whether the reset must clear
+       the scoreboard or the LL port must keep indices apart across its reset is not settled.
+   * - ``peer_restart``, ``reset_first_access``, ``link_disable_a``, ``link_disable_b``
+     - The scoreboard requires every AXI read outstanding at a link-down to be answered with SLVERR before
+       the next bring-up, and some long reads are not (``peer_restart`` at cycle 5460, outstanding since the
+       link-down at 4569). In ``link_disable_a`` and ``link_disable_b`` a stream packet cut at the link-down
+       also arrives short without the expected ending. ``interface.rst`` says SLVERR answers continue "until
+       link-up", so the bound is the testbench's reading, and the specification has to state it.
+   * - ``align_lost_fec0``, ``align_lost_fec16``
+     - After the lane model slips every lane by one cycle, the retrain is found in 41 cycles (FEC off) and 57
+       cycles (16 parity), but speculative LL copies of the flits around the slip carry other tags and
+       verdicts than the scoreboard expects (cycle 3366 and 3369). The rules for LL copies of flits read
+       across a slip are not written in ``interface.rst``.
+   * - ``replay_goodput.nak``, ``mode_switch_replay.nak``
+     - With ``+NAK_CHECK`` the testbench requires every valid NAK to be answered by a replay from the flit
+       after its ack within 128 cycles. In both tests a NAK is not answered that way (``replay_goodput``
+       cycle 32627, NAK naming 650). Whether the check's handling of acks that arrive before the replay is
+       right has not been settled. The same tests without the check pass.
+   * - ``coverage``
+     - ``make coverage``: lines 99.6% and branches 98.4% of ``rtl/`` as Verilator counts them, over the tests
+       that passed, against 90%. 9 of 67 cover points are missed: a mode switch during a replay, FEC off and
+       8 parity at x8, a control flit with LL present (which the flit rules may exclude), the aimed error
+       kinds of the lane model (beat 0, LL descriptor, LL bit, whole codeword) and the aborted LL verdict.
+   * - ``mutant_21``, ``mutant_26``
+     - Survive their tests and are probably equivalent (21 removes a power gate of a Berlekamp-Massey stage,
+       26 runs a loop pass past the last lane), but neither has a proof. The two waivers of the table are
+       taken by rows 3 and 13.
+   * - ``mutant_28``, ``mutant_31``
+     - 28 sets the payload bytes of DOWN and READY sideband messages, which no test checks. 31 changes which
+       class is charged in the weighted round robin, which no test measures. Each needs a test.
    * - Timing at 480 MHz
-     - Measured after synthesis only (``make synth UNIT=...``, slow corner, ideal clock). Before the packer
-       plan was pipelined, ``kd_link_tx`` missed by about 100 ps on the path from the plan register through
-       the take count into the class queue window; the pipelined packer has not been timed again.
-       ``kd_rs_dec`` and ``kd_link_rx`` have no timing figure yet. No layout has run for the whole design.
-   * - LL latency at x8
-     - The 14-cycle LL figure is a requirement at x16. At x8 the flit slot is 8 cycles and beat 0 takes
-       two, and ``ll_cut_x8`` measures 18 cycles. The test reports the figure and does not fail on it.
-   * - CI time
-     - A CI run takes about half an hour against the ten minutes aimed at, most of it in building the
-       top-level testbench and the mutant copies.
+     - After synthesis (``make synth UNIT=<module>``, slow corner, ideal clock) every unit that has a figure
+       meets the clock. ``kd_rs_dec``, ``kd_link_rx``, ``kd_link_tx`` and the whole design have no figure.
+       ``kd_rs_chien`` picks the Forney factor with a run-time multiply and modulo 255 on mode and half
+       signals, which breaks the rule against dividing signals and stalls Yosys for over 50 minutes. Constant
+       tables per mode are the fix and are not made. An earlier run of the whole design ran out of memory at
+       20 GB.
+   * - Layout
+     - Only ``kd_regs`` has passed ``make pnr``, with an older hold margin. A run of ``kd_tx_fec`` reached
+       global routing with +12 ps of estimated setup slack and was stopped in detailed routing after 34
+       minutes, unfinished. The synthesized netlist of the whole design has not been simulated.
+   * - Formal run times
+     - The ``ll_join`` proof is bounded at 13 steps (392 s); 16 steps did not finish within its 30-minute
+       limit. Under load the ``axi_otab`` proofs take 5 to 10 minutes, and the ``tx_msgq`` tasks ``order`` and
+       ``cover`` have reached their 30-minute limit at a load average of 45.
+   * - ``make model`` time
+     - At load averages of 27 to 40, ``retry_link`` and ``mode_switch`` can exceed the 300-second limit of
+       ``model/run.sh``, which then fails.
 
 Features not yet built
 ----------------------
@@ -52,20 +87,14 @@ Features not yet built
 
    * - item
      - reason
-   * - ``make coverage``
-     - The coverage target (90% of lines and branches, the test plan's cover points) does not exist yet.
-   * - ``make formal`` in CI
-     - The SymbiYosys proofs (``doc/formal.rst``) run with ``make formal`` outside CI; their concurrent twins
-       run in ``make test``. ``formal_rx_msgbuf`` fails at seed 3: random initial state drives both RAM
-       enables of ``kd_rx_msgbuf`` onto one address during reset and the RAM wrapper's collision assertion
-       fires; the RAM enables should be gated by reset. The retry timer and the retrain after
-       ``REPLAY_LIMIT`` replays are not proved.
-   * - Retry pipeline model
-     - The second Murphi model, of the retry controller's pipeline cycle by cycle, is not written. The
-       mode-switch model has one direction only, so the rule for a retrain while either direction is still
-       switching is derived, not checked.
-   * - Layout of the whole design
-     - ``make pnr`` runs unit by unit. The whole design is past 40,000 cells and has not been laid out.
+   * - Directed tests from the models
+     - The cases of ``protocol_model.rst`` (``mode_switch_request_cycle``, ``retry_ack_during_replay_read``,
+       ``retry_abort_with_ack``, ``mode_retrain_before_ack``, ``mode_retrain_follower_done`` and the others
+       in its table) are not written as tests under their own names. The switch drain fault that
+       ``retry_pipe`` found is fixed in ``kd_flit_packer``, with no top-level test of it yet.
+   * - Gate-level check
+     - The run of the synthesized netlist in Icarus from X is not a make target and has been made for
+       ``kd_regs`` only.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -76,26 +105,23 @@ Weaknesses found by reasoning or probes
 
    * - item
      - reason
-   * - LL link-down sweep
-     - After a link-down ``kd_ll_port`` gives pending LL copies an aborted verdict after a fixed 64 cycles,
-       not on a signal that the link layer has drained. A later verdict from the receiver for such a copy is
-       dropped.
-   * - Single-beat AXI writes
-     - The subordinate spends one extra cycle per write burst on its AW descriptor, so single-beat writes
-       run at one per two cycles.
-   * - Link-up edge
-     - The bridges register the link-down level, so a request accepted in the cycle of link-up still gets
-       SLVERR.
-   * - Lost flit alignment
-     - ``kd_train`` detects lost flit alignment only after 8 uncorrectable flits in a row. With FEC off it
-       relies on the replay-limit retrain.
+   * - Recovery gap
+     - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
+       which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
+       and a half round trips. The 32 cycles come from one traced run and were not measured directly.
+   * - Stale LL copy after a quick link-up
+     - A copy pending at a link-down gets its aborted verdict in the next cycle in which the receive path is
+       idle. If the link is up again before that and flits keep coming, the receive path is not idle until
+       the next link-down, and an index that wraps onto the copy trips ``a_index_free``. Only a receiver
+       fault leads there, because training takes longer than the drain.
    * - Retrain during a switch
-     - Each adapter reports one switch-unfinished bit for both its directions, which is more cautious than
-       the model's rule: if all four control flits of a switch to less slot space are lost, the link comes up
-       in the old mode and the switch runs again.
+     - Each adapter reports one switch-unfinished bit for its transmitter and receiver together. The
+       ``mode_retrain`` model shows that the receiver half is required. Its cost is a rerun in the old mode
+       when all four control flits of a switch to less slot space are lost.
    * - Leader tie
      - Equal leader straps are settled by a pseudo-random value; if both values are equal too, neither side
        yields on a crossing switch. The straps must differ, as the port table says.
    * - Area
-     - ``kd_crc_fix`` is about 40,000 cells (sixteen parallel table lookups), ``kd_tx_fec`` about 40,000,
-       and each transmit class queue keeps 16 lines of 512 bits in flops with three read ports.
+     - ``kd_flit_packer`` is about 94,000 cells and ``kd_axi_bridge`` about 78,000, of which each AXI
+       outstanding table is about 11,700 (per-ID lists of 64 IDs with their selects). ``kd_axi_bridge`` lost
+       slack (+657 to +243 ps) because the link-down input now reaches the table update in the same cycle.

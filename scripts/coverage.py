@@ -53,9 +53,11 @@ def covergroup_bins(path):
             if not match:
                 continue
             keys = {}
+            # fields are separated by \x01, and each key from its value by \x02
             for field in match.group(1).split("\x01"):
-                if field:
-                    keys[field[0]] = field[1:]
+                if "\x02" in field:
+                    key, value = field.split("\x02", 1)
+                    keys[key] = value
             if keys.get("t") != "covergroup":
                 continue
             name = keys.get("h", "")

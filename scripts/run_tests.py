@@ -36,10 +36,11 @@ def read_list(path):
                 continue
             fields = shlex.split(line)
             fixed = {k: int(v) for k, v in (f.split("=", 1) for f in fields[3:] if re.match(r"(seed|phy_dly)=\d+$", f))}
-            gen = [f for f in fields[3:] if not re.match(r"(seed|phy_dly)=\d+$", f)]
+            gen = [f for f in fields[3:] if not re.match(r"(seed|phy_dly)=\d+$", f) and not f.startswith("+")]
+            plusargs = [f for f in fields[3:] if f.startswith("+")]
             # An entry named test.tag runs test with the seed and channel delay fixed in its line
             tests.append({"name": fields[0], "plusarg": fields[0].split(".", 1)[0], "top": fields[1],
-                          "flist": fields[2], "gen": gen, "seed": fixed.get("seed"),
+                          "flist": fields[2], "gen": gen, "plusargs": plusargs, "seed": fixed.get("seed"),
                           "phy_dly": fixed.get("phy_dly")})
     return tests
 
@@ -120,7 +121,7 @@ def run_one(test, args, root, build_root, built):
             if result.returncode != 0:
                 return test["name"], "FAIL", "vector generator failed", time.time() - start
         cmd = [binary, f"+TEST={test['plusarg']}", f"+SEED={seed}", f"+PHY_DLY={phy_dly}",
-               "+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"]
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}", *test["plusargs"]]
         if args.coverage:
             cmd.append(f"+verilator+coverage+file+{coverage_file}")
         try:
