@@ -187,10 +187,11 @@ covering test passes today is in ``known_issues.rst``.
      - Flit alignment is lost with FEC off. Only uncorrectable statuses counted, so the loss was found only
        through the replay limit.
      - medium
-     - Eight flits in a row that are uncorrectable or fail their CRC after correction start a retrain, in
-       every FEC mode.
+     - Not fixed. A rule that counts flits failing their CRC after correction as well was built and taken
+       out, because long error bursts then retrain and the top-level tests saw broken message structure
+       after those retrains. FEC off still relies on the replay limit.
      - ``lane_train_align_lost_off``, ``lane_train_align_lost_p16``, ``align_lost_fec0``,
-       ``align_lost_fec16``
+       ``align_lost_fec16`` (all listed as known failures)
    * - L4
      - A link-down in the middle of a message left its start sent and its rest queued. After link-up the
        rest would leave without its start.

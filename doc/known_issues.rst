@@ -37,10 +37,18 @@ Failing tests and missed targets
        link-down at 4569). In ``link_disable_a`` and ``link_disable_b`` a stream packet cut at the link-down
        also arrives short without the expected ending. ``interface.rst`` says SLVERR answers continue "until
        link-up", so the bound is the testbench's reading, and the specification has to state it.
+   * - Lost flit alignment with FEC off
+     - The lane layer counts only uncorrectable flits, so with FEC off a lost alignment is found only through
+       the replay limit. A rule that also counts flits failing their CRC after correction was built and taken
+       out: ``dr6_lost_credit`` and ``lost_ack_timeout`` corrupt long runs of flits, retrained under it, and
+       after the retrains the lane model saw messages of A starting before the last one ended (cycle 3051 of
+       ``lost_ack_timeout``). That points at a fault in the replay after a retrain that these tests did not
+       reach before, and it has not been located. ``lane_train_align_lost_off`` and
+       ``lane_train_align_lost_p16`` test the withdrawn rule.
    * - ``align_lost_fec0``, ``align_lost_fec16``
-     - After the lane model slips every lane by one cycle, the retrain is found in 41 cycles (FEC off) and 57
-       cycles (16 parity), but speculative LL copies of the flits around the slip carry other tags and
-       verdicts than the scoreboard expects (cycle 3366 and 3369). The rules for LL copies of flits read
+     - With the withdrawn rule in place, the slip of every lane by one cycle was found in 41 cycles (FEC off)
+       and 57 cycles (16 parity), and speculative LL copies of the flits around the slip carried other tags
+       and verdicts than the scoreboard expects (cycle 3366 and 3369). The rules for LL copies of flits read
        across a slip are not written in ``interface.rst``.
    * - ``replay_goodput.nak``, ``mode_switch_replay.nak``
      - With ``+NAK_CHECK`` the testbench requires every valid NAK to be answered by a replay from the flit

@@ -50,28 +50,18 @@ slots from 0. Because flits follow each other without a gap while the link is up
 to be found again.
 
 A receiver that has lost the boundary (a slipped lane word, a missed mode switch, or a peer that stopped
-sending flits) sees only failing flits, whatever the FEC mode. With FEC on nearly every such flit is
-uncorrectable. With FEC off, and for the all-zero flits of a peer in reset (a valid codeword), the CRC fails.
-So the lane layer judges every flit:
+sending flits) sees only failing flits. The lane layer declares the alignment lost after 8 decoder statuses
+in a row that are uncorrectable, and the controller then retrains. With FEC on nearly every misaligned flit
+is uncorrectable, and the retrain starts at most 8 flit slots plus 44 cycles after the first cycle of the
+first failing flit at the receive pins, that is 76 cycles at x16 and 108 at x8. The 44 cycles are the LL
+verdict limit of 40 cycles after a flit's last beat, which bounds the decoder status as well, and the
+registers from the status to the retrain. With FEC off every status is clean, and so is the status of the
+all-zero flits of a peer in reset, because they form a valid codeword. A lost alignment then shows up as
+replays without progress, which end in a retrain requested by the link layer at the replay limit.
 
-- a flit fails when the decoder finds it uncorrectable, or when its CRC fails after correction;
-- the CRC result comes from the link receiver exactly 3 cycles after the flit's decoder status, and the lane
-  layer delays the status to meet it;
-- after 8 failed flits in a row the alignment counts as lost, and a flit that passes ends the run.
-
-While the link is up a lost alignment starts a retrain in the cycle it is reported. The retrain starts at most
-8 flit slots plus 44 cycles after the first cycle of the first failing flit at the receive pins, that is 76
-cycles at x16 and 108 at x8. The 44 cycles are the LL verdict limit of 40 cycles after a flit's last beat,
-which bounds the flit's CRC result as well, and the registers from the result to the retrain. The decoder
-reports an uncorrectable flit no later than a corrected one (``rs_dec_rand`` measures 19 cycles for both on
-the slow path). A random flit is taken for a good one with a probability near 2^-32, so a misaligned receiver
-cannot stay up. Random errors cannot end the alignment in practice, because 8 failures in a row at an
-uncorrectable rate of one flit in 1,000 have a probability near 10^-24.
-
-The lane and training testbench moves the flit boundary of one direction by one cycle and times the retrain
-(``lane_train_align_lost_off`` with FEC off, ``lane_train_align_lost_p16`` with 16 parity). Its stand-in
-decoder gives each status one cycle after the flit's last beat, and both tests measure 40 cycles from the
-slip to the retrain at x16.
+A rule that also counts flits whose CRC fails after correction was built and taken out again, because the
+tests that corrupt long runs of flits then retrain, and after those retrains the top-level testbench saw
+broken message structure from the transmitter. ``known_issues.rst`` lists it.
 
 Training words
 --------------
@@ -266,8 +256,8 @@ three ways:
 - In every state from the lock step to up, switch, repair and retrain, A takes the link down when no good
   sideband message has arrived for 2,048 cycles. This rule alone gives the bound: A's link goes down at most
   2,048 cycles plus the sideband delay plus 4 cycles after B's reset, however long B stays in reset.
-- While flits flow, B's zero flits fail their CRC, so A's alignment counts as lost and A starts a retrain
-  within the bound of the flit alignment section. The link stays in retrain until one of the other rules
+- While flits flow, B's zero flits fail their CRC, so A replays without progress and starts a retrain at
+  the replay limit. The link stays in retrain until one of the other rules
   takes it down.
 - When B leaves reset with ``LINK_EN`` set, its PARAM takes A's link down at once if A is up or retraining,
   and starts a new bring-up if A is training.

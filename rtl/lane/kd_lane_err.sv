@@ -17,7 +17,6 @@ module kd_lane_err
     input  logic                                        i_dec_uncorrectable,
     input  kd_err_t    [   MAX_ERRS-1:0]                i_dec_errs,
     input  logic       [FLIT_HIST_W-1:0]                i_dec_flit_num,
-    input  logic                                        i_crc_fail,
     // results
     output logic       [  PHY_LANES-1:0][SYM_CNT_W-1:0] o_lane_syms,
     output logic                                        o_align_lost
@@ -120,34 +119,6 @@ module kd_lane_err
     end
   end
 
-  // FLIT VERDICT
-  // The link layer reports a failed CRC a fixed CRC_DELAY cycles after the
-  // decoder status of the flit, so statuses are delayed to meet it.
-  logic [CRC_DELAY-1:0] wait_clean_r;
-  logic [CRC_DELAY-1:0] wait_uncorr_r;
-  logic verdict_valid;
-  logic verdict_fail;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      wait_clean_r  <= '0;
-      wait_uncorr_r <= '0;
-    end else begin
-      wait_clean_r  <= {wait_clean_r[CRC_DELAY-2:0], 1'b0};
-      wait_uncorr_r <= {wait_uncorr_r[CRC_DELAY-2:0], 1'b0};
-      if (i_dec_valid) begin
-        if (!i_dec_uncorrectable) begin
-          wait_clean_r[0] <= 1'b1;
-        end else begin
-          wait_uncorr_r[0] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign verdict_valid = wait_clean_r[CRC_DELAY-1] || wait_uncorr_r[CRC_DELAY-1];
-  assign verdict_fail  = wait_uncorr_r[CRC_DELAY-1] || i_crc_fail;
-
   // ALIGNMENT LOSS
   logic [LOSS_W-1:0] loss_r;
 
@@ -157,8 +128,8 @@ module kd_lane_err
       o_align_lost <= 1'b0;
     end else begin
       o_align_lost <= 1'b0;
-      if (verdict_valid) begin
-        if (!verdict_fail) begin
+      if (i_dec_valid) begin
+        if (!i_dec_uncorrectable) begin
           loss_r <= '0;
         end else if (32'(loss_r) == LOSS_FLITS - 1) begin
           loss_r       <= '0;
@@ -172,10 +143,6 @@ module kd_lane_err
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // a CRC result belongs to a flit that the decoder could correct
-  a_crc_after_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_crc_fail |-> wait_clean_r[CRC_DELAY-1]);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(o_lane_syms[0]) <= MAX_ERRS && 32'(o_lane_syms[PHY_LANES-1]) <= MAX_ERRS);

@@ -395,7 +395,6 @@ module tb_lane_train;
         .i_dec_uncorrectable(st_uncorr),
         .i_dec_errs         (st_errs),
         .i_dec_flit_num     (st_num[FLIT_HIST_W-1:0]),
-        .i_crc_fail         (crc_pipe[CRC_DELAY-1]),
         .o_lane_syms        (lane_syms),
         .i_txc              (txc),
         .i_tx_map           (tx_map),

@@ -52,7 +52,7 @@ the OpenROAD flow scripts with ASAP7 for synthesis and layout.
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no undriven output bit of a module |
 | `make formal` | every SymbiYosys proof in `formal/`, side by side (`doc/formal.rst`) |
 | `make mutants` | the 30 drawn RTL faults, each on its own copy against its test, copies built side by side |
-| `make model` | the Murphi models of the replay and mode-switch protocol (rumur; outside CI, about 10 minutes) |
+| `make model` | the Murphi models of the replay, retry pipeline and mode-switch protocol (rumur; outside CI) |
 | `make synth UNIT=kd_rs_dec` | ASAP7 synthesis of one unit or the whole design and slow-corner timing |
 | `make pnr UNIT=kd_regs` | the stock OpenROAD flow through routing for one unit |
 
@@ -61,44 +61,56 @@ CI runs `.ci/run`, which installs `lcov` and the Python packages and runs `make 
 
 ## Measured results
 
-Each figure comes from the command beside it on seed 1 (top-level tests at ``PHY_DLY=8`` unless the test
-sets its own). Misses are in `doc/known_issues.rst`.
+Each figure comes from the command beside it on seed 1, or on the seed the requirements give where the test
+name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own). Misses are in
+`doc/known_issues.rst`.
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
-| LL latency, input handshake to the peer's first output beat, x16, bulk saturated | 13 cycles | 14 | `make test TEST=ll_cut` |
-| LL latency at x8 | 18 cycles | 14 (x16 figure; known miss) | `make test TEST=ll_cut_x8` |
-| LL verdict after the last beat, at most two errors per codeword | 10 cycles | 10 | `make test TEST=fec16_storm` |
-| LL verdict after the last beat, any correctable pattern | 23 cycles | 40 | `make test TEST=fec16_storm` |
-| longest gap without payload in a mode or width switch | 48 cycles | 256 | `make test TEST=mode_walk` |
-| stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 92.5% | 97% | `make test TEST=stream_goodput` (known issue) |
-| stream goodput, same, four channels | 96.3% | 97% | `make test TEST=stream_goodput` (known issue) |
-| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 96.9% of the error-free run | 95% | `make test TEST=replay_goodput` |
+| LL latency, input handshake to the peer's first output beat, x16, bulk saturated | 13 cycles | 14 | `make test TEST=ll_cut.req` (seed 11) |
+| LL latency at x8 | 18 cycles | 14 (known miss) | `make test TEST=ll_cut_x8` |
+| LL verdict after the last beat, at most two errors per codeword | 10 cycles | 10 | `make test TEST=fec16_storm.req` (seed 3, `PHY_DLY=32`) |
+| LL verdict after the last beat, any correctable pattern | 24 cycles | 40 | `make test TEST=fec16_storm.req` |
+| longest gap without payload in a mode or width switch | 48 cycles | 256 | `make test TEST=mode_walk.req` (seed 5) |
+| longest gap without payload after an injected error, same run | 16 cycles | `REPLAY_TIMEOUT` + 32 | `make test TEST=mode_walk.req` |
+| stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 90.8% | 97% | `make test TEST=stream_goodput` (known miss) |
+| stream goodput, same, four channels | 96.99% | 97% | `make test TEST=stream_goodput` (known miss) |
+| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 97.1% of the error-free run | 95% | `make test TEST=replay_goodput` |
 | LL latency, back-to-back LL messages | 13 cycles | 14 | `make test TEST=dr5_ll_b2b` |
+| AXI single-beat writes and reads accepted per cycle | 1.00 | 1.00 | `make test TEST=axi_single_beat` |
 | decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
 | decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
+| decoder last beat in to last corrected beat out | 26 cycles | 28 (budget) | `make test TEST=rs_dec_directed` |
 | receive pins to raw beat 0 at x16 | 3 cycles | 3 (budget) | `make test TEST=lane_train_bringup` |
+| peer held in reset to local link-down | 2,004 to 2,048 cycles | 2,048 + sideband delay + 4 (`link.rst`) | `make test TEST=lane_train_peer_reset` |
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.8% | 97% | `make test TEST=link_tx_packer_1ch` |
 | packer slot use, four stream channels | 97.6% | 97% | `make test TEST=link_tx_packer` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
+| RTL line and branch coverage over the passing tests | 99.6% and 98.4% | 90% | `make coverage` |
+| test plan cover points hit | 58 of 67 | all (known miss) | `make coverage` |
 
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
-These runs were made on the units as they stood during development and have not been repeated on the final
-RTL of `kd_lane`, `kd_train`, `kd_regs` and `kd_ll_port`. `kd_link_tx` missed (about -100 ps) before its
-packer was pipelined and has not been timed since; `kd_rs_dec`, `kd_link_rx` and the whole design have no
-figure yet.
+The figures of `kd_tx_fec`, `kd_lane`, `kd_train` and `kd_regs` are from earlier RTL and were not repeated.
+`kd_flit_packer` was measured before two small later changes (the planner restarts from reset at init, and
+the switch drain counts a flit decided in the request cycle). `kd_rs_dec`, `kd_link_rx`, `kd_link_tx` and
+the whole design have no figure (see `doc/known_issues.rst`).
 
-| unit | cells | worst setup slack |
-| --- | --- | --- |
-| `kd_tx_fec` | 39,828 | +141 ps |
-| `kd_axi_bridge` | 145,263 | +657 ps |
-| `kd_stream` | 15,728 | +306 ps |
-| `kd_ll_port` | 6,823 | +441 ps |
-| `kd_lane` | 61,258 | +591 ps |
-| `kd_train` | 11,173 | +385 ps |
-| `kd_regs` | 6,387 | +756 ps |
+| unit | cells before | cells now | worst setup slack now |
+| --- | --- | --- | --- |
+| `kd_tx_msgq` (one class queue) | 67,116 | 15,613 and 16 `fakeregfile_32x46` | +353 ps |
+| `kd_crc_fix` | 44,566 | 26,029 | +477 ps |
+| `kd_axi_bridge` | 145,263 | 77,862 | +243 ps |
+| `kd_flit_packer` | 94,379 (-498 ps) | 93,909 | +218 ps |
+| `kd_stream` | 15,728 | 16,185 | +370 ps |
+| `kd_ll_port` | 6,823 | 7,106 | +389 ps |
+| `kd_tx_fec` | | 39,828 | +141 ps |
+| `kd_lane` | | 61,258 | +591 ps |
+| `kd_train` | | 11,173 | +385 ps |
+| `kd_regs` | | 6,387 | +756 ps |
 
 Layout (`make pnr UNIT=kd_regs`, stock OpenROAD flow through routing): every net routed, no router DRC
 violation, worst setup slack +681 ps (slow) and +732 ps (fast), worst hold slack +31.7 ps (slow) and
 +16.1 ps (fast). That run used a hold repair margin of 50 ps; the config now keeps 20 ps and the run has not
-been repeated. No other unit has been laid out.
+been repeated. A run of `kd_tx_fec` reached global routing with +12 ps of estimated setup slack and was
+stopped in detailed routing, unfinished. No other unit has been laid out, and the whole design is laid out
+unit by unit because it is past 40,000 cells.
