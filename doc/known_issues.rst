@@ -43,13 +43,14 @@ Failing tests and missed targets
        out: ``dr6_lost_credit`` and ``lost_ack_timeout`` corrupt long runs of flits, retrained under it, and
        after the retrains the lane model saw messages of A starting before the last one ended (cycle 3051 of
        ``lost_ack_timeout``). That points at a fault in the replay after a retrain that these tests did not
-       reach before, and it has not been located. ``lane_train_align_lost_off`` and
-       ``lane_train_align_lost_p16`` test the withdrawn rule.
+       reach before, and it has not been located. ``lane_train_align_lost_off`` tests the withdrawn rule and
+       fails; ``lane_train_align_lost_p16`` passes, because with 16 parity the slipped flits are
+       uncorrectable.
    * - ``align_lost_fec0``, ``align_lost_fec16``
-     - With the withdrawn rule in place, the slip of every lane by one cycle was found in 41 cycles (FEC off)
-       and 57 cycles (16 parity), and speculative LL copies of the flits around the slip carried other tags
-       and verdicts than the scoreboard expects (cycle 3366 and 3369). The rules for LL copies of flits read
-       across a slip are not written in ``interface.rst``.
+     - After the lane model slips every lane by one cycle, speculative LL copies of the flits around the slip
+       carry other tags and verdicts than the scoreboard expects (cycles 3366 and 3369). The rules for LL
+       copies of flits read across a slip are not written in ``interface.rst``. With 16 parity the retrain
+       starts 54 cycles after the slip.
    * - ``replay_goodput.nak``, ``mode_switch_replay.nak``
      - With ``+NAK_CHECK`` the testbench requires every valid NAK to be answered by a replay from the flit
        after its ack within 128 cycles. In both tests a NAK is not answered that way (``replay_goodput``
