@@ -57,10 +57,11 @@ Failing tests and missed targets
        cycle 32627, NAK naming 650). Whether the check's handling of acks that arrive before the replay is
        right has not been settled. The same tests without the check pass.
    * - ``coverage``
-     - ``make coverage``: lines 99.6% and branches 98.4% of ``rtl/`` as Verilator counts them, over the tests
-       that passed, against 90%. 9 of 67 cover points are missed: a mode switch during a replay, FEC off and
-       8 parity at x8, a control flit with LL present (which the flit rules may exclude), the aimed error
-       kinds of the lane model (beat 0, LL descriptor, LL bit, whole codeword) and the aborted LL verdict.
+     - ``make coverage`` in the final CI run: lines 99.6% and branches 98.2% of ``rtl/`` as Verilator counts
+       them (3,799 line points), over the tests that passed, against 90%. 8 of 67 cover points are missed: a
+       retrain under traffic (the tests that retrained before no longer do), FEC off at x8, a control flit
+       with LL present (which the flit rules may exclude), the aimed error kinds of the lane model (beat 0,
+       LL descriptor, LL bit, whole codeword) and the aborted LL verdict.
    * - ``mutant_21``, ``mutant_26``
      - Survive their tests and are probably equivalent (21 removes a power gate of a Berlekamp-Massey stage,
        26 runs a loop pass past the last lane), but neither has a proof. The two waivers of the table are

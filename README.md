@@ -86,8 +86,8 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.8% | 97% | `make test TEST=link_tx_packer_1ch` |
 | packer slot use, four stream channels | 97.6% | 97% | `make test TEST=link_tx_packer` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| RTL line and branch coverage over the passing tests | 99.6% and 98.4% | 90% | `make coverage` |
-| test plan cover points hit | 58 of 67 | all (known miss) | `make coverage` |
+| RTL line and branch coverage over the passing tests | 99.6% and 98.2% | 90% | `make coverage` |
+| test plan cover points hit | 59 of 67 | all (known miss) | `make coverage` |
 
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
 The figures of `kd_tx_fec`, `kd_lane`, `kd_train` and `kd_regs` are from earlier RTL and were not repeated.
