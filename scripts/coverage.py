@@ -8,6 +8,8 @@ import re
 import subprocess
 import sys
 
+from run_tests import read_known
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -170,13 +172,9 @@ def main():
     print("COVERAGE PASSED" if status == 0 else "COVERAGE FAILED")
     # A missed target listed as coverage in dv/known_failures.list is reported but does not fail CI;
     # its figures are in doc/known_issues.rst. A run that cannot be read still fails above.
-    if status:
-        known_path = os.path.join(ROOT, "dv/known_failures.list")
-        if os.path.exists(known_path):
-            with open(known_path) as handle:
-                if "coverage" in {l.split("#", 1)[0].strip() for l in handle}:
-                    print("coverage target missed, listed in doc/known_issues.rst")
-                    return 0
+    if status and "coverage" in read_known(os.path.join(ROOT, "dv/known_failures.list")):
+        print("coverage target missed, listed in doc/known_issues.rst")
+        return 0
     return status
 
 

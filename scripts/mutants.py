@@ -13,6 +13,8 @@ import sys
 import tempfile
 import time
 
+from run_tests import read_known
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants/mutants.tsv"
 MAX_WAIVED = 2
@@ -162,11 +164,7 @@ def run(args):
             print(f"NOT RUN  mutants {' '.join(left_out)}: their units are not in dv/mutants/enabled.list")
     # A survivor listed in dv/known_failures.list as mutant_<id> is reported but does not fail the run;
     # each such line has its reason in doc/known_issues.rst
-    known = set()
-    known_path = os.path.join(ROOT, "dv/known_failures.list")
-    if os.path.exists(known_path):
-        with open(known_path) as handle:
-            known = {l.split("#", 1)[0].strip() for l in handle if l.split("#", 1)[0].strip()}
+    known = read_known(os.path.join(ROOT, "dv/known_failures.list"))
     passed = failed = 0
     listed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
