@@ -261,16 +261,21 @@ module kd_rs_chien
     return res;
   endfunction
 
-  // Forney factor alpha^(-(2t+1) p) for position p = 64 half + q
+  // Forney factor alpha^(-(2t+1) p) for position p = 64 half + q. The four values of each position (t = 4 or
+  // 8, half 0 or 1) are constants of q; the signals only select among them.
   function automatic gf_t pick_factor(logic [RS_HALF-1:0] sel, logic t8, logic half);
     gf_t res;
-    int unsigned mult;
-    int unsigned base;
-    res  = '0;
-    mult = t8 ? 17 : 9;
-    base = half ? RS_HALF : 0;
+    gf_t f_t4_h0;
+    gf_t f_t4_h1;
+    gf_t f_t8_h0;
+    gf_t f_t8_h1;
+    res = '0;
     for (int unsigned q = 0; q < RS_HALF; q++) begin
-      if (sel[q]) res = res | gf_apow(255 * 17 - ((mult * (base + q)) % 255));
+      f_t4_h0 = gf_apow(255 * 17 - ((9 * q) % 255));
+      f_t4_h1 = gf_apow(255 * 17 - ((9 * (RS_HALF + q)) % 255));
+      f_t8_h0 = gf_apow(255 * 17 - ((17 * q) % 255));
+      f_t8_h1 = gf_apow(255 * 17 - ((17 * (RS_HALF + q)) % 255));
+      if (sel[q]) res = res | (t8 ? (half ? f_t8_h1 : f_t8_h0) : (half ? f_t4_h1 : f_t4_h0));
     end
     return res;
   endfunction
