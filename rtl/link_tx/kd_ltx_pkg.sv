@@ -82,6 +82,7 @@ package kd_ltx_pkg;
     logic [5:0]                       later2;
     logic                             turn_pass;
     logic [2:0]                       turn;
+    logic [2:0]                       turn_new;
   } kd_pick_t;
 
   // Beat as planned, before the header and take arithmetic
@@ -140,6 +141,7 @@ package kd_ltx_pkg;
     logic [NUM_CLASSES-1:0][6:0]                 charge;      // words placed, taken from the deficit next
     logic                                        charge_turn_pass;
     logic [2:0]                                  charge_turn;
+    logic [2:0]                                  charge_turn_new;  // class that gets the quantum
   } kd_var_t;
 
   // Planned beat as the packer assembles it

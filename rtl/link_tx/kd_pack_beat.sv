@@ -177,6 +177,13 @@ module kd_pack_beat
   logic [5:0] later2;
   logic capped2;
 
+  // A turn holder with deficit left keeps the lead, in the next beat and after its own message end
+  logic [NC-1:0] turn_holds;
+
+  for (genvar c = 0; c < NC; c++) begin : g_holds
+    assign turn_holds[c] = (st.turn == 3'(c)) && ($signed(st.deficit[c]) > 0);
+  end
+
   assign from_start = st.from_start;
   assign one1 = pick(elig1, from_start);
   assign have1 = (one1 != '0);
@@ -187,7 +194,7 @@ module kd_pack_beat
       others = room2[a] ? fill2 : '0;
       others[a] = 1'b0;
       given2[a] = pick(others, from_start);
-      if (others == '0 && room2[a] && self2[a]) given2[a][a] = 1'b1;
+      if (room2[a] && self2[a] && (others == '0 || turn_holds[a])) given2[a] = NC'(1) << a;
       cont2_o[a] = (jump_o[a] != 2'd0);
       cont2_n[a] = (jump_n[a] != 2'd0);
       later_o[a] = cont2_o[a] ? i_later[jump_o[a]-2'd1] : 6'd0;
@@ -237,6 +244,16 @@ module kd_pack_beat
 
   // TURN
   logic turn_pass;
+  logic [NC-1:0] waiting;
+  logic [NC-1:0] turn_after;
+  logic [2:0] turn_new;
+
+  // The turn moves to the next class with words on offer, so an idle class takes no flit of its own
+  for (genvar c = 0; c < NC; c++) begin : g_waiting
+    assign waiting[c] = offer_words[c] != 6'd0;
+    assign turn_after[c] = 3'(c) > st.turn;
+  end
+  assign turn_new = (waiting != '0) ? encode(pick(waiting, turn_after)) : st.turn + 3'd1;
 
   assign turn_pass = plan_on && i_first_bulk && have1 &&
       (offer_words[st.turn] == 6'd0 || $signed(st.deficit[st.turn]) <= 0);
@@ -317,11 +334,11 @@ module kd_pack_beat
       if (have2) nx.rotate = after(one2);
       else if (have1) nx.rotate = after(one1);
       if (turn_pass) begin
-        nx.turn = st.turn + 3'd1;
+        nx.turn = turn_new;
         for (int c = 0; c < NC; c++) nx.turn_from[c] = (3'(c) > st.turn);
       end
     end
-    nx.from_start = nx.first_open ? nx.turn_from : nx.rotate;
+    nx.from_start = (nx.first_open || turn_pass || turn_holds != '0) ? nx.turn_from : nx.rotate;
 
     // second segment settles next cycle
     nx.lazy = '0;
@@ -413,8 +430,10 @@ module kd_pack_beat
     o_next.pend.later2 = later2;
     o_next.pend.turn_pass = turn_pass;
     o_next.pend.turn = st.turn;
+    o_next.pend.turn_new = turn_new;
     o_next.charge_turn_pass = st.pend.turn_pass;
     o_next.charge_turn = st.pend.turn;
+    o_next.charge_turn_new = st.pend.turn_new;
     for (int c = 0; c < NC; c++) begin
       o_next.pend.len1[c] = len1[c];
       o_next.pend.here1[c] = here1[c];
@@ -469,7 +488,7 @@ module kd_pack_beat
       deficit = (DEFICIT_W + 1)'($signed(st.deficit[c])) - (DEFICIT_W + 1)'(st.charge[c]);
       if (st.charge_turn_pass && st.charge_turn == 3'(c) && deficit > 0 && offer_words[c] == 6'd0)
         deficit = '0;
-      if (st.charge_turn_pass && st.charge_turn + 3'd1 == 3'(c))
+      if (st.charge_turn_pass && st.charge_turn_new == 3'(c))
         deficit = deficit + (DEFICIT_W + 1)'({weight(i_weights, 3'(c)), QUANTUM_SHIFT'(0)});
       if (deficit < (DEFICIT_W + 1)'(DEFICIT_FLOOR)) deficit = (DEFICIT_W + 1)'(DEFICIT_FLOOR);
       o_next.deficit[c] = DEFICIT_W'(deficit);
