@@ -14,7 +14,7 @@ PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab model formal synth pnr mutants clean
+.PHONY: all lint test coverage elab model formal synth pnr gatesim mutants clean
 
 all: lint test elab
 
@@ -45,6 +45,10 @@ synth:
 
 pnr:
 	bash syn/run_pnr.sh $(UNIT)
+
+# Needs the netlist of make synth UNIT=<module>
+gatesim:
+	bash syn/run_gatesim.sh $(UNIT)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS)
