@@ -59,6 +59,9 @@ def main():
             lines.append("  wire %s%s;" % (vector, name))
     lines += [
         "  integer cycle;",
+    ]
+    lines += ["  integer unknown_%s = 0;" % name for direction, _, name in ports if direction == "output" and name not in data]
+    lines += [
         "  integer checks = 0;",
         "  integer unknown = 0;",
         "  integer data_unknown = 0;",
@@ -81,9 +84,11 @@ def main():
             lines += [
                 "      checks = checks + 1;",
                 "      if (^%s === 1'bx) begin" % name,
+                "        if (unknown_%s == 0)" % name,
+                '          $display("unknown %s first %%0s, cycle %%0d", after_reset ? "after reset" : "in reset", cycle);'
+                % name,
+                "        unknown_%s = unknown_%s + 1;" % (name, name),
                 "        unknown = unknown + 1;",
-                '        $display("unknown %s = %%b, %%0s cycle %%0d", %s, after_reset ? "after reset" : "in reset", cycle);'
-                % (name, name),
                 "      end",
             ]
     lines += [

@@ -1,0 +1,113 @@
+Implementation
+==============
+
+We synthesize and lay out the adapter with the OpenROAD flow scripts (ORFS) on the ASAP7 PDK, at 480 MHz
+(2,083 ps) on its single clock. One configuration, ``syn/config.mk``, and one constraint file,
+``syn/constraint.sdc``, serve every run. ``DESIGN_NAME`` selects the module, so the whole design and each
+unit are built the same way. The whole design is far past 40,000 cells, so layout runs unit by unit.
+
+Running the flow
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - what it does
+     - output
+   * - ``make synth UNIT=<module>``
+     - ORFS synthesis (Yosys with the slang front end), then OpenSTA on the netlist at the slow corner
+     - ``build/synth/<module>/``: ``synth.log``, ``timing.rpt`` and the netlist under ``results/``
+   * - ``make pnr UNIT=<module>``
+     - ORFS from synthesis through detailed route, then the sign-off check below
+     - ``build/pnr/<module>/``: ``flow.log``, ``check.rpt``, ORFS logs and reports
+   * - ``make gatesim UNIT=<module>``
+     - the netlist of ``make synth`` in Icarus from X through reset
+     - ``build/gatesim/<module>/``: ``tb.v``, ``sim.log``
+
+``UNIT`` defaults to ``kd_adapter``. ``NUM_CORES`` sets the threads of the tools and defaults to ``nproc``.
+Every script starts from an empty build folder, so each figure comes from a complete run.
+
+The synthesis timing is taken before placement, with an ideal clock and no wire load. It prints the cell
+count, the area, the worst setup slack and the five worst endpoints with their logic depth (cells between
+the launching register or port and the endpoint, buffers included). Its hold figure means nothing before
+clock tree synthesis and is not used.
+
+``make pnr`` passes only if every one of these holds, and a missing file or an unparsed report fails it:
+
+- ``design_is_routed`` finds no open net in the routed database.
+- The detailed router leaves no DRC violation. Its report ``5_route_drc.rpt`` lists none and its last
+  iteration reports zero violations.
+- After extraction with OpenRCX, the worst setup and the worst hold slack are not negative at the slow (WC)
+  and at the fast (BC) corner, four figures in all.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``
+     - ``slang``, ``-noabc``
+     - SystemVerilog front end; ORFS maps the cells with its own ABC script afterwards
+   * - ``SYNTH_HIERARCHICAL``
+     - 1
+     - units keep their boundaries, so ``synth_stat.txt`` gives cells and area per instance
+   * - ``VERILOG_DEFINES``
+     - ``KD_ASAP7_MACROS``
+     - the RAM wrappers map arrays to ASAP7 macros
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - cells are mapped for the slow corner, and repair and sign-off use both corners
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_128x64``, ``64x64``, ``32x46``, ``fakeram7_256x256``, ``64x256``
+     - macros the wrappers can use
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 8,192
+     - the constant tables of ``kd_crc_fix`` and the decoder map to logic, and every RAM sits behind a wrapper
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 40%, 0.55
+     - room for hold buffers and for the wide buses of the datapath units
+   * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
+     - 20 ps, 20 ps
+     - repairs run on estimated parasitics, the sign-off check on extracted ones
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - adders are left to ABC
+
+The nested ``.f`` lists are expanded in ``config.mk``. Under ``KD_ASAP7_MACROS`` the wrappers tile
+fakeregfile (1R1W) or fakeram (one port) macros. The macro libraries have one corner, so ORFS reads the same
+``.lib`` for WC and BC and macro timing does not change between corners.
+
+Constraints
+-----------
+
+- One clock ``core_clock`` on ``i_clk`` with a 2,083 ps period.
+- Clock uncertainty of 50 ps on setup and 20 ps on hold. A hold check compares one edge with itself, so
+  jitter does not enter it, and clock skew is computed once the tree is built.
+- Every port other than the clock has a maximum delay of 30% of the period (624.9 ps) and separate minimum
+  delays: 20 ps on inputs (a register's clock-to-output time) and -20 ps on outputs (a register's hold time).
+- The port delays are referenced to the clock pin of one of the module's own registers. Before clock tree
+  synthesis this is the ideal clock edge. After it, the neighbour of a port is clocked with the module's own
+  insertion delay, as a register on the same tree would be. Referenced to the clock port instead, every
+  input would reach its first register a whole insertion delay early and hold repair would run out of
+  buffers.
+
+No path carries a false-path or multicycle exception.
+
+Gate-level check
+----------------
+
+``make gatesim`` reads the netlist that ``make synth`` left for the unit, with the ASAP7 RVT cell models,
+``empty.v`` and the behavioural macro models in ``syn/gatesim_macros.v``. ``syn/gatesim.py`` writes a
+testbench from the netlist's port list at run time. Every register and macro starts at X. The testbench holds
+``i_rst_n`` low for 16 cycles with every other input at 0, releases it and keeps the inputs idle for 64
+cycles. Every output is sampled once per cycle in the last two reset cycles and in all 64 cycles after, and
+the check fails if any bit of a control output is unknown. Outputs listed in ``syn/gatesim_data.txt`` are
+data without a reset, with a reason each. They are sampled and counted but do not fail the check.
+
+Icarus ignores the specify blocks of the cell models, so the run is zero-delay. It checks reset and X
+propagation through the mapped logic, not timing. The macro models hold X until written.
