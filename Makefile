@@ -3,6 +3,7 @@ TEST      ?=
 SEED      ?= 1
 PHY_DLY   ?= 8
 UNIT      ?= kd_adapter
+FROM      ?=
 JOBS      ?= $(shell nproc)
 BUILD_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
@@ -40,8 +41,9 @@ model:
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_PARALLEL=$(FORMAL_PARALLEL) bash formal/run.sh
 
+# With FROM=<module>, the instance of UNIT in the netlist of make synth UNIT=<module> is timed alone
 synth:
-	bash syn/run_synth.sh $(UNIT)
+	bash syn/run_synth.sh $(UNIT) $(FROM)
 
 pnr:
 	bash syn/run_pnr.sh $(UNIT)
