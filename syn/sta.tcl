@@ -33,6 +33,17 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 5 -endpoin
     [get_full_name $start] [get_full_name $end]]
 }
 
+# WORST SLACK PER INSTANCE
+# Endpoints are grouped by the first level of hierarchy; registers and outputs of the top count as top
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set path [split [get_full_name $pin] /]
+  set inst [expr {[llength $path] > 2 ? [lindex $path 0] : "(top)"}]
+  set slack [get_property $pin slack_max]
+  if {![string is double -strict $slack]} { continue }
+  if {![info exists worst($inst)] || $slack < $worst($inst)} { set worst($inst) $slack }
+}
+foreach inst [lsort [array names worst]] { puts [format "instance %8.1f %s" $worst($inst) $inst] }
+
 puts "cells [sta::network_leaf_instance_count]"
 puts [format "area %.1f um2" $area]
 puts "worst slack max [sta::format_time [sta::worst_slack_cmd max] 1] ps"
