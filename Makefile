@@ -3,6 +3,7 @@ TEST      ?=
 SEED      ?= 1
 PHY_DLY   ?= 8
 UNIT      ?= kd_adapter
+FROM      ?=
 JOBS      ?= $(shell nproc)
 BUILD_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
@@ -14,7 +15,7 @@ PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab model formal synth pnr mutants clean
+.PHONY: all lint test coverage elab model formal synth pnr gatesim mutants clean
 
 all: lint test elab
 
@@ -40,11 +41,16 @@ model:
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_PARALLEL=$(FORMAL_PARALLEL) bash formal/run.sh
 
+# With FROM=<module>, the instance of UNIT in the netlist of make synth UNIT=<module> is timed alone
 synth:
-	bash syn/run_synth.sh $(UNIT)
+	bash syn/run_synth.sh $(UNIT) $(FROM)
 
 pnr:
 	bash syn/run_pnr.sh $(UNIT)
+
+# Needs the netlist of make synth UNIT=<module>
+gatesim:
+	bash syn/run_gatesim.sh $(UNIT)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS)
