@@ -108,6 +108,9 @@ one idle cycle. A receiver drops a message that is cut short by a low valid or w
    * - 7
      - CRC-8 (polynomial ``x^8 + x^2 + x + 1``, initial value 0) over bytes 0 to 6
 
+Payload bits that a message does not define, including the whole payload of a message listed with none, are
+sent as zero and ignored by the receiver.
+
 Every request is acknowledged. Only one request is outstanding per direction. A request is sent again after
 512 cycles without its acknowledge, and fails after 8 sends, except the parameter request, which is sent
 again without limit. A request whose sequence number repeats the last one accepted is a duplicate: the
