@@ -58,7 +58,9 @@ typedef enum int {
   TG_CREDIT_CLASS,
   TG_LL,
   TG_IDLE,
-  TG_CONTROL
+  TG_CONTROL,
+  TG_NAK,
+  TG_NO_NAK
 } kd_sel_e;
 
 typedef enum int {
@@ -100,6 +102,8 @@ class kd_target;
       TG_LL: return hdr[2];
       TG_IDLE: return ftype == FT_IDLE;
       TG_CONTROL: return ftype == FT_CONTROL;
+      TG_NAK: return hdr[20];
+      TG_NO_NAK: return !hdr[20];
       default: return 0;
     endcase
   endfunction
@@ -166,6 +170,10 @@ class kd_lane_model;
   int stuck_lane;
   bit [31:0] stuck_value;
   int sb_corrupt_ppm;
+  int sb_lose_type;  // type byte of the next sideband messages to corrupt, -1 for none
+  int sb_lose_count;
+  int unsigned n_sb_lost;
+  bit sb_prev_valid;
   int ignore_lane;  // lane the receiver no longer uses
   bit verbose;
   longint unsigned trace_from;
@@ -261,6 +269,7 @@ class kd_lane_model;
     rng = new(seed);
     phy_dly = 8;
     sb_dly = 8;
+    sb_lose_type = -1;
     stuck_lane = -1;
     ignore_lane = -1;
     sym_cap_t = 1;
@@ -419,6 +428,15 @@ class kd_lane_model;
       sbd[now%1024][bit_pos] ^= 1'b1;
       n_sb_corrupt++;
     end
+    // aimed loss: the type byte is flipped, so the message fails its CRC
+    if (tx_vif.sb_tx_valid && !sb_prev_valid && sb_lose_count > 0 &&
+        int'(tx_vif.sb_tx_data) == sb_lose_type) begin
+      sbd[now%1024][0] ^= 1'b1;
+      sb_lose_count--;
+      n_sb_lost++;
+      tb_note($sformatf("%s: sideband message of type %02h lost", name, sb_lose_type));
+    end
+    sb_prev_valid = tx_vif.sb_tx_valid;
   endfunction
 
   // DRIVE (start of the cycle)
