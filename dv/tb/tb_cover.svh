@@ -10,14 +10,12 @@ covergroup kd_cg_flit with function sample (int fec, int width, int ftype, bit l
   cp_width: coverpoint width {
     bins x16 = {0}; bins x8 = {1};
   }
-  cp_type: coverpoint ftype {
-    bins idle = {0}; bins payload = {1}; bins control = {2};
-  }
-  cp_ll: coverpoint ll {
-    bins none = {0}; bins present = {1};
+  // A control flit holds its control segment at word 1, so it never carries LL
+  cp_type_ll: coverpoint 2 * ftype + int'(ll) {
+    bins idle = {0}; bins idle_ll = {1}; bins payload = {2}; bins payload_ll = {3};
+    bins control = {4};
   }
   x_mode: cross cp_fec, cp_width;
-  x_type_ll: cross cp_type, cp_ll;
 endgroup
 
 // Decoder status per received flit: 4 times the mode plus the outcome
@@ -107,6 +105,8 @@ for (genvar s = 0; s < 2; s++) begin : g_cover
         cov_flit.sample(int'(g_side[s].u_adapter.pack_fec), int'(g_side[s].u_adapter.pack_width),
                         int'(g_side[s].u_adapter.pack_beat[1:0]),
                         g_side[s].u_adapter.pack_beat[2]);
+        if (g_side[s].u_adapter.pack_beat[1:0] == 2'd2 && g_side[s].u_adapter.pack_beat[2])
+          kd_tb_pkg::tb_error($sformatf("%s: control flit with the LL bit set", s ? "B" : "A"));
         if (last_fec >= 0 && int'(g_side[s].u_adapter.pack_fec) != last_fec) begin
           // fewer parity symbols leave more slot space
           if (int'(g_side[s].u_adapter.pack_fec) < last_fec) cov_corner.sample(13);

@@ -711,6 +711,42 @@ module tb_link_tx_packer;
     end
   endfunction
 
+  // Shares of the saturated classes in on, against their weights
+  task automatic wrr_case(logic [NC-1:0] on, logic [31:0] weights, int min_b, int max_b, int cycles);
+    real case_eff;
+    int case_words[NC];
+    int total_w;
+    int total_words;
+    int bad;
+    wrr_weights = weights;
+    traffic(on, min_b, max_b);
+    repeat (1000) @(posedge clk);
+    measure(cycles, case_eff, case_words);
+    total_w = 0;
+    total_words = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (on[c]) begin
+        total_w += (weights[4*c+:4] == 4'd0) ? 1 : int'(weights[4*c+:4]);
+        total_words += case_words[c];
+      end
+    end
+    bad = 0;
+    for (int c = 0; c < NC; c++) begin
+      real share;
+      real want;
+      if (!on[c]) begin
+        if (case_words[c] != 0) fail($sformatf("WRR idle class %0d sent %0d words", c, case_words[c]));
+        continue;
+      end
+      share = real'(case_words[c]) / real'(total_words);
+      want  = real'((weights[4*c+:4] == 4'd0) ? 1 : int'(weights[4*c+:4])) / real'(total_w);
+      $display("WRR %h classes %b: class %0d share %0.3f target %0.3f", weights, on, c, share, want);
+      if (share < want * 0.9 || share > want * 1.1) bad++;
+    end
+    if (bad != 0) fail($sformatf("WRR shares of %0d classes off by more than 10%% with weights %h", bad, weights));
+    drain();
+  endtask
+
   kd_mode_t m;
   real eff;
   int words[NC];
@@ -742,7 +778,30 @@ module tb_link_tx_packer;
     mode = '0;
     sw_mode = '0;
 
-    if (single_channel != 0) begin
+    if (test_name == "link_tx_wrr") begin
+      // weighted round robin shares, saturated classes, 16 parity
+      do_reset();
+      credit_delay = 20;
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      wrr_case(8'b1111_0000, 32'h1248_0000, 512, 512, 30000);
+      wrr_case('1, 32'h2222_2222, 64, 1024, 40000);
+      wrr_case('1, 32'h0123_4567, 512, 512, 40000);
+      wrr_weights = 32'h1111_1111;
+    end else if (test_name == "link_tx_wrr_ratio") begin
+      // a lighter class ahead of heavier ones, or after idle classes
+      do_reset();
+      credit_delay = 20;
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      wrr_case(8'b0000_0011, 32'h0000_00f1, 512, 512, 30000);
+      wrr_case(8'b1000_0001, 32'hf000_0001, 512, 512, 30000);
+      wrr_case(8'b1110_0000, 32'h8420_0000, 512, 512, 30000);
+      wrr_case(8'b1111_0000, 32'h5432_0000, 512, 512, 30000);
+      wrr_case(8'b0101_0101, 32'h0305_0709, 256, 256, 30000);
+      wrr_case('1, 32'h1111_11f1, 512, 512, 40000);
+      wrr_weights = 32'h1111_1111;
+    end else if (single_channel != 0) begin
       // one stream channel, 1,024-byte packets, 16 parity
       do_reset();
       traffic(8'b0001_0000, 1024, 1024);
@@ -903,7 +962,7 @@ module tb_link_tx_packer;
     $display(
         "LL take to beat 0: %0d cycles; longest LL wait for a take: %0d cycles; longest gap between reports of a class: %0d headers",
         ll_take_to_beat_max, ll_wait_max, max_hdr_gap);
-    if (single_channel == 0) begin
+    if (single_channel == 0 && test_name != "link_tx_wrr" && test_name != "link_tx_wrr_ratio") begin
       if (control_flits == 0 || idle_flits == 0 || payload_flits == 0 || ll_flits == 0)
         fail("a flit type was never sent");
       if (ll_wait_max > 4 + 4) fail("an LL message waited more than one slot");
