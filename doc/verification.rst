@@ -18,7 +18,9 @@ Testbench
 
 - Lane model, one per direction: ``PHY_DLY`` cycles of channel delay, per-lane skew of 0 to 4 cycles, lane
   reversal, random symbol errors aimed at exact codeword symbols (it follows ``o_tx_flit_start`` and the
-  flit layout), bursts, a stuck lane, uncorrectable flits, and sideband delay and corruption.
+  flit layout), bursts, a stuck lane, uncorrectable flits, and sideband delay and corruption. An aimed
+  fault picks its flit by type, sequence number, credit class, LL bit or NAK bit, and the sideband can
+  lose the next message of a given type.
 - Generators: AXI managers on both subordinate ports and memory models behind both manager ports, stream
   sources on all four channels and sinks with random ``tready``, LL sources, and an APB driver.
 - Scoreboard: every bulk message exactly once and in order per class, channel and AXI ID; AXI data end to
@@ -59,7 +61,12 @@ Unit tests
    * - ``lane_train_bringup``, ``regs_apb``
      - ``kd_lane``, ``kd_train``, ``kd_regs``
      - bring-up with skew, reversal and a stuck lane in both widths; every register, W1C, counters, an
-       access in the first cycle after reset
+       access in the first cycle after reset; in every ``lane_train`` test, the CRC-8 of each sideband
+       message sent and that payload bits its type does not define are zero
+   * - ``link_tx_wrr``
+     - ``kd_flit_packer``
+     - weighted round robin shares of saturated classes against their weights, for seven sets of
+       classes, weights and message sizes, within 10% of each share
 
 Top-level tests
 ---------------
@@ -148,6 +155,75 @@ Top-level tests
      - retrain starts within the derived bound and is up within 16,384 cycles, no link-down, nothing
        lost or duplicated
 
+Directed tests from the protocol models
+---------------------------------------
+
+The cases of ``protocol_model.rst`` run as top-level tests under their own names. The lane model aims
+each fault at a flit by its header, so a case is placed by flit, not by cycle. Where a case needs an
+event in one exact cycle of the transmitter, the test sweeps the timing instead, as noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case as run
+     - pass condition
+   * - ``retry_corrupt_idle``
+     - FEC off at x8, nothing unacked, one idle flit from A to B fails
+     - B sends exactly one NAK, naming the newest flit A sent; A starts no replay and ``CNT_REPLAY``
+       stays 0
+   * - ``retry_lost_nak``
+     - one new payload flit from A fails, and the flit from B carrying the NAK fails too
+     - one NAK in the episode; A replays once, by timeout, from the failed flit; ``CNT_REPLAY`` is 1
+       and there is no retrain
+   * - ``retry_full_window_wrap``
+     - from sequence 990 every flit from B to A fails for 100 slots, ``REPLAY_TIMEOUT`` 4,000
+     - A fills its window across the wrap and stops, then resumes without a replay once acks return;
+       ``CNT_BAD_ACK`` stays 0
+   * - ``retry_ack_passes_pointer``
+     - three payload flits at a time with ``REPLAY_TIMEOUT`` swept from 24 to 96 in steps of 4
+     - at least one timeout replay; nothing lost or duplicated, no discarded ack, no retrain
+   * - ``retry_ack_during_replay_read``
+     - one payload flit at a time with ``REPLAY_TIMEOUT`` swept from 20 to 100 in steps of 1, so the ack
+       meets the replay decision and its reads in some step
+     - as above, with the RTL assertions on
+   * - ``retry_abort_with_ack``
+     - ``CTRL.RETRAIN`` on A at 16 parity under saturated traffic with LL, then again with every flit
+       acked; the cycle of the retrain against the last ack is not aimed
+     - no link-down, scoreboards clean; no replay after the retrain with every flit acked
+   * - ``ll_replay_inserted``
+     - eight payload flits without LL from A fail, and LL messages are offered in every cycle while
+       they are replayed
+     - at least one inserted LL flit, LL latency at most 14 cycles, scoreboards clean
+   * - ``mode_all_controls_lost``
+     - all four control flits from A fail in a switch from FEC off to 16 parity
+     - the replay limit brings a retrain, both directions end at 16 parity, no link-down, nothing lost
+   * - ``mode_drain_then_nak``
+     - the first new payload flit A sends at 16 parity fails
+     - a replay, the switch completes, scoreboards and the lane model's flit checks clean
+   * - ``mode_retrain_in_drain``
+     - every flit from B to A fails while A requests FEC off to 16 parity, and A retrains before its
+       first control flit
+     - no control flit in the drain, the link comes up and the switch completes at 16 parity, nothing
+       lost
+   * - ``mode_corrupt_between_controls``
+     - four switches; in each, the second control flit from A and the next new payload flit fail
+     - both ends switch, the receiver counts only the injected failures (``CNT_CRC_FAIL``)
+   * - ``mode_retrain_before_ack``
+     - B requests FEC off to 16 parity, its SWITCH acknowledge is lost, A switches and then retrains
+     - the link comes up, the switch completes at 16 parity both ways, nothing lost
+   * - ``mode_retrain_follower_done``
+     - A requests 16 parity to FEC off, its SWITCH acknowledge is lost, B switches and then retrains
+     - the link comes up at FEC off with the switch done, nothing lost
+
+``retry_nak_oldest_wrap`` runs as ``dr7_nak_wrap``. ``mode_switch_request_cycle`` is not written as a
+top-level test, because the transmitter's request cycle cannot be aimed from the ports and a sweep of it
+needs a replay timeout per step.
+
+``ll_aimed_faults`` aims a correctable symbol at an LL byte, at the descriptor, at the LL bit of a flit
+without LL, and a whole-flit fault, four of each in both directions at 16 parity, and passes when the
+scoreboards are clean. It exists to reach the aimed-fault cover points.
+
 Link-down, reset and restart
 ----------------------------
 
@@ -230,7 +306,9 @@ names every bin that no run hit. Any missed bin fails the target.
      - bins
    * - ``kd_cg_flit``
      - beat 0 of every transmitted flit
-     - FEC mode, width and their cross; flit type idle, payload and control, crossed with LL present
+     - FEC mode, width and their cross; flit type idle and payload, each with and without LL, and
+       control. A control flit holds its control segment at word 1, so it never carries LL, and
+       ``tb_cover.svh`` reports one that does as an error instead of counting a bin for it
    * - ``kd_cg_decoder``
      - every decoder status
      - clean in each mode; 1 or 2 errors (fast path), more than 4 (slow path) and uncorrectable at 8 and
@@ -278,21 +356,31 @@ drawn. The runner also fails when more than two survivors are waived.
 A survivor gets a new test, or is proved equivalent with ``scripts/mutants.py equiv`` (eqy on the mutated
 module against the original, Yosys ``sat`` first and SymbiYosys for the rest), or is waived with a reason in
 the table's last column. A waiver text that starts with "equivalent" and names the proof command is a proof,
-not a waiver.
+not a waiver. ``make mutants`` runs that command again for every such row that survives its test, and the
+row fails when eqy does not prove it.
 
-- Mutant 10 (a replication width in ``kd_ll_port``) and mutant 30 (``setup`` in ``kd_regs``, which feeds
-  only an assertion) are proved equivalent by eqy.
+- Mutant 10 (a replication width in ``kd_ll_port``), mutant 16 (one more pass of a loop in
+  ``kd_credit_report``), mutant 26 (one more pass of the lane loop in ``kd_lane_err``, for lane 16, whose
+  4-bit lane number truncates to 0, adding to a count that does not exist) and mutant 30 (``setup`` in
+  ``kd_regs``, which feeds only an assertion) are proved equivalent by eqy. The proof of row 26 takes about
+  27 minutes with three eqy jobs, most of it in SymbiYosys on the 18 per-lane count partitions.
 - Mutant 13 (one more pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a
   beat, which the segment rules exclude) is waived.
 - Mutant 3 (in ``kd_rs_enc``) is waived. It changes only parity symbols 8 to 15 in the 8-parity and FEC-off
   modes, which ``kd_tx_fec`` never writes into the flit.
+- Mutant 28 (all-ones payload in DOWN and READY) is killed by ``lane_train_switch``, which checks that every
+  sideband message leaves with zero in the payload bits its type does not define, as ``link.rst`` states.
+- Mutant 31 (the quantum of the weighted round robin given to every class but the next one) is killed by
+  ``link_tx_wrr``, which measures the shares of saturated classes against their weights.
 
 We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged design. Row 15 of the packer
 left the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now
-names ``formal_retry_timer``, which kills it. Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 and 29
-are killed, rows 10, 16 and 30 are proved equivalent, and rows 3 and 13 are waived. The lane rows ran
-before the alignment rule of ``kd_lane_err`` was taken out again. The survivors below are named in ``dv/known_failures.list`` as ``mutant_<id>``, so the
-runner reports them without failing CI, and ``known_issues.rst`` lists them.
+names ``formal_retry_timer``, which kills it, and row 31 names ``link_tx_wrr``. The rows of ``kd_train``
+and ``kd_flit_packer`` ran again after the new checks (27, 28, 14 and 31 killed, 16 proved again). Rows 1,
+2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 to 29 and 31 are killed, rows 10, 16, 26 and 30 are proved
+equivalent, and rows 3 and 13 are waived. The lane rows ran before the alignment rule of ``kd_lane_err``
+was taken out again. The survivor below is named in ``dv/known_failures.list`` as ``mutant_<id>``, so the
+runner reports it without failing CI, and ``known_issues.rst`` lists it.
 
 .. list-table::
    :header-rows: 1
@@ -304,19 +392,9 @@ runner reports them without failing CI, and ``known_issues.rst`` lists them.
    * - 21
      - ``kd_rs_bm`` loads a stage's state whenever its tag is active, not only when it takes a codeword
      - ``rs_dec_directed``
-     - the gate saves power only, so the fault is probably equivalent at the decoder outputs; not proved
-   * - 26
-     - ``kd_lane_err`` runs its lane loop once more, for a lane number no error position can have
-     - ``lane_train_bringup``
-     - probably equivalent; the eqy proof did not finish
-   * - 28
-     - ``kd_train`` sends all-ones payload bytes with DOWN and READY requests
-     - ``lane_train_switch``
-     - the receiver ignores those bytes; ``link.rst`` gives their payload as none, not as zero
-   * - 31
-     - ``kd_pack_beat`` charges the deficit of the wrong class in the weighted round robin
-     - ``link_tx_packer``
-     - no test measures the shares of the weighted round robin
+     - probably equivalent at the decoder outputs, because a stage's state is read only in the cycle after
+       it is loaded for an active codeword. Not proved: the mutated state registers differ, so a proof
+       needs the whole ``kd_rs_dec`` with those registers unmatched, and that run did not finish
 
 Formal proofs
 -------------

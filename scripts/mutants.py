@@ -7,6 +7,7 @@ import csv
 import os
 import random
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -169,7 +170,12 @@ def run(args):
     listed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, note, seconds in pool.map(lambda r: timed(apply_and_run, r, args.build_jobs), rows):
-            ok = status == "KILLED" or (status == "SURVIVED" and bool(row["waiver"]))
+            # A survivor whose waiver is an equivalence proof passes only when the proof runs again
+            if status == "SURVIVED" and is_proof(row["waiver"]):
+                proved, note = run_proof(row)
+                status = "PROVED" if proved else "UNPROVED"
+            ok = status in ("KILLED", "PROVED") or (status == "SURVIVED" and bool(row["waiver"])
+                                                    and not is_proof(row["waiver"]))
             if not ok and status == "SURVIVED" and f"mutant_{row['id']}" in known:
                 listed.append(row["id"])
                 status = "KNOWN"
@@ -194,6 +200,23 @@ def run(args):
 
 def is_proof(text):
     return text.startswith("equivalent") and "proved by" in text
+
+
+def proof_command(text):
+    match = re.search(r"proved by scripts/mutants\.py (equiv [^()]*?)\s*\(eqy\)", text)
+    return shlex.split(match.group(1)) if match else None
+
+
+def run_proof(row):
+    """Run the eqy proof named in a row's waiver; a proof that does not close fails the row."""
+    command = proof_command(row["waiver"])
+    if not command:
+        return False, "no proof command in the waiver"
+    result = subprocess.run([sys.executable, os.path.abspath(__file__)] + command, cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return False, "eqy did not prove it: " + " ".join(command)
+    return True, "proved equivalent again: " + " ".join(command)
 
 
 def timed(function, *args):
@@ -238,8 +261,9 @@ def equiv(args):
     script += f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n"
     with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         handle.write(script)
+    # Yosys abc can hang under a long TMPDIR
     result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", "mutant.eqy"], cwd=work, capture_output=True,
-                            text=True)
+                            text=True, env=dict(os.environ, TMPDIR="/tmp"))
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
     print(f"mutant {row['id']}: {'proved equivalent' if proved else 'not proved equivalent'} by eqy")
     return 0 if proved else 1
