@@ -533,10 +533,9 @@ Directed tests
 
 Each finding becomes a directed test of the retry, receive and training logic.
 Faults are injected by the lane model. The table gives each case as the
-top-level test must run it. None of these tests has been written under its own
-name yet. Related cases run in existing tests (``dr7_nak_wrap``,
-``lost_ack_timeout``, ``mode_switch_replay``, ``dr1_replay_bulk_w1`` and
-``link_tx_retry``), and ``known_issues.rst`` lists the rest as not built.
+top-level test must run it. The tests carry these names, except
+``retry_nak_oldest_wrap``, which runs as ``dr7_nak_wrap``. ``verification.rst``
+says how each case is placed and which ones sweep a timing they cannot aim.
 
 .. list-table::
    :header-rows: 1
