@@ -158,9 +158,10 @@ Top-level tests
 Directed tests from the protocol models
 ---------------------------------------
 
-The cases of ``protocol_model.rst`` run as top-level tests under their own names. The lane model aims
-each fault at a flit by its header, so a case is placed by flit, not by cycle. Where a case needs an
-event in one exact cycle of the transmitter, the test sweeps the timing instead, as noted.
+The cases of ``protocol_model.rst`` run as top-level tests under their own names, in
+``dv/tb/tb_tests_signoff.svh``. The lane model aims each fault at a flit by its header, so a case is placed
+by flit, not by cycle. Where a case needs an event in one exact cycle of the transmitter, the test sweeps
+the timing instead, as noted, and does not show that the exact cycle was reached.
 
 .. list-table::
    :header-rows: 1
@@ -216,9 +217,18 @@ event in one exact cycle of the transmitter, the test sweeps the timing instead,
      - A requests 16 parity to FEC off, its SWITCH acknowledge is lost, B switches and then retrains
      - the link comes up at FEC off with the switch done, nothing lost
 
-``retry_nak_oldest_wrap`` runs as ``dr7_nak_wrap``. ``mode_switch_request_cycle`` is not written as a
-top-level test, because the transmitter's request cycle cannot be aimed from the ports and a sweep of it
-needs a replay timeout per step.
+   * - ``mode_switch_request_cycle``
+     - 36 switches from FEC off to 16 parity and back under saturated traffic from A; in each, the k-th
+       new payload flit after the ``MODE_REQ`` write fails and the NAK for it is lost, with k swept from 6
+       to 22 and the write moved by 0 to 3 cycles
+     - every switch completes, no flit packed for 248 bytes is resent at 16 parity (lane model and
+       ``a_replay_fits_mode``), nothing lost
+
+``retry_nak_oldest_wrap`` runs as ``dr7_nak_wrap``, which holds a full window at the wrap through a long
+channel instead of lost acks.
+
+``retrain_ll_abort`` retrains four times under saturated traffic with LL in every other slot and passes
+when the scoreboards are clean and at least one copy gets an aborted verdict.
 
 ``ll_aimed_faults`` aims a correctable symbol at an LL byte, at the descriptor, at the LL bit of a flit
 without LL, and a whole-flit fault, four of each in both directions at 16 parity, and passes when the

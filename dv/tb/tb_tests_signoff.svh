@@ -8,6 +8,7 @@
       "retry_full_window_wrap": retry_full_window_wrap();
       "retry_abort_with_ack": retry_abort_with_ack();
       "retrain_ll_abort": retrain_ll_abort();
+      "mode_switch_request_cycle": mode_switch_request_cycle();
       "mode_all_controls_lost": mode_all_controls_lost();
       "mode_drain_then_nak": mode_drain_then_nak();
       "mode_retrain_in_drain": mode_retrain_in_drain();
@@ -403,6 +404,42 @@
     finish_traffic(0, 0, 0);
     check_fail_counts();
     if (env.lane[0].n_replays == 0) tb_error("no replay after the failed flit");
+  endtask
+
+  // A switch from FEC off to 16 parity under saturated traffic, with one new payload flit from A
+  // failing and the NAK for it lost, so that the timer replays it. The transmitter's request cycle
+  // cannot be aimed from the ports, so the failing flit and the phase of the MODE_REQ write are swept
+  // across the flits decided around the request.
+  task mode_switch_request_cycle();
+    int rounds;
+    setup(0);
+    env.bring_up(0, 0);
+    traffic(0, 1, 0, 1);
+    env.src[1].en = 0;
+    env.cycles(1000);
+    rounds = 0;
+    for (int k = 6; k <= 22; k += 2) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        env.cycles(phase);
+        add_targets(0, TG_PAYLOAD_NEW, 0, TA_FAIL, 1, k, k);
+        add_targets(1, TG_NAK, 0, TA_FAIL, 1, 0, 0);
+        env.set_errors(1);
+        request_switch(0, 2, 0);
+        wait_switch(2, 0, 20000);
+        wait_targets(4000);
+        env.set_errors(0);
+        env.lane[0].targets = {};
+        env.lane[1].targets = {};
+        env.cycles(800);
+        request_switch(0, 0, 0);
+        wait_switch(0, 0, 20000);
+        env.cycles(200);
+        rounds++;
+      end
+    end
+    tb_note($sformatf("%0d switches with a lost NAK around the request", rounds));
+    finish_traffic(0, 0, 0);
+    check_fail_counts();
   endtask
 
   // A retrain while the drain before a switch to less slot space waits for acks
