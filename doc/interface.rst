@@ -503,11 +503,38 @@ outstanding on each port; the subordinate holds ``awready`` or ``arready`` low a
   A W beat is taken one cycle after its AW at the earliest, so the W beat of one write goes with the AW of
   the next. Both rates hold as long as the link takes the request lines and the responses come back within
   the outstanding limit.
-- Link-down: the subordinate answers every outstanding and every new request with SLVERR (a read gets
-  ``len+1`` R beats with RLAST on the last, a write one B after its last W beat) until link-up. After
-  link-up it holds ``awready`` low until every write answered that way has completed, and ``arready``
-  likewise for reads. The manager port completes bursts already issued, sending missing W beats with WSTRB
-  zero, and drops their responses.
+- Link-down: every request open at the subordinate when the link goes down, and one accepted in the
+  cycle of the link-down, ends with SLVERR. A read gets the rest of its ``len+1`` R beats with RLAST on the
+  last (beats already delivered count), and a write gets one B after its last W beat. See the drain bound
+  below.
+- While the link is down after that drain, new requests are accepted and answered with SLVERR. After
+  link-up the subordinate holds ``awready`` low until every write answered that way has completed, and
+  ``arready`` likewise for reads.
+- The manager port completes bursts already issued, sending missing W beats with WSTRB zero, and drops
+  their responses. After link-up it takes no new request from the link until those bursts have completed.
+
+Link-down drain
+~~~~~~~~~~~~~~~
+
+The requests open at a link-down are answered at full rate, and the link does not come up again before
+the last of them has ended. The link-down cycle is the first cycle in which the link counts as down at the
+ports.
+
+- From the cycle after the link-down the subordinate holds ``arready`` low until every read open at the
+  end of the link-down cycle has ended, and ``awready`` likewise for writes.
+- Reads: the last R beat is taken at most 2 + B + S cycles after the link-down cycle. B is the number of R
+  beats those reads still owe at the end of the link-down cycle, and S the number of cycles in which
+  ``rvalid`` is high and ``rready`` low. A 256-beat read therefore drains at one beat per cycle.
+- Writes: the last B is taken at most 2 + N + S cycles after the later of the link-down cycle and the last W
+  beat of those writes. N is the number of those writes still open at that point, and S the number of
+  cycles in which ``bvalid`` is high and ``bready`` low. W beats of those writes are taken as they come,
+  and a write whose W beats never come holds the drain open.
+- Responses from the peer stop at the link-down cycle. Beats already in the R or B output stage leave
+  first and count in B or N.
+- The next bring-up waits until both drains have ended: the adapter stays in the down state (or disabled,
+  when ``CTRL.LINK_EN`` is clear) until then, so no request open at a link-down is still open at the next
+  link-up. The drain bound depends on the local manager taking responses, and a manager that holds
+  ``rready`` or ``bready`` low keeps the link down for as long.
 
 AXI4-Stream
 -----------
@@ -553,7 +580,7 @@ the ports is as follows.
 - Link-down (``CTRL.LINK_EN`` cleared, a peer restart, a failed retrain, or a sideband time-out): the adapter
   completes everything it accepted as described for each port and flushes the LL holding register (counted
   in ``CNT_LL_FLUSH``). The next link-up starts from fresh sequence numbers and credits once all queues are
-  empty.
+  empty and the AXI drain has ended.
 - LL copies at link-down: a copy whose flit was cut gets an aborted verdict at once. Copies of flits that
   arrived whole get their verdicts from the receiver as the decoder drains, during the link-down or after a
   later link-up, and none of them is dropped. Once the decoder and the receive link layer hold no flit and
@@ -594,6 +621,9 @@ Where requests meet
        request answered with SLVERR is still outstanding in its direction
    * - AXI request or stream beat accepted in the cycle of a link-down
      - AXI: answered with SLVERR; stream: discarded. LL input is not accepted while the link is down
+   * - AXI request offered while requests open at a link-down are still being answered
+     - held until every request of its direction open at the link-down has ended, then accepted and
+       answered with SLVERR if the link is still down
    * - stream beat accepted while the link is up, still in the input stage at a link-down
      - discarded, with the rest of its packet
    * - receiver verdict for an LL copy during or after a link-down

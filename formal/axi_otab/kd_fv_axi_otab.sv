@@ -19,6 +19,8 @@ module kd_fv_axi_otab #(
     input  logic [ ID_W-1:0] i_beat_id,
     input  logic [TAB_W-1:0] i_beat_entry,
     input  logic             i_beat_last,
+    input  logic             i_pick_skip,
+    input  logic [TAB_W-1:0] i_pick_skip_entry,
     input  logic [TAB_W-1:0] i_query_entry,
     input  logic [ ID_W-1:0] i_check_id,
     output logic [TAB_W-1:0] o_alloc_entry,
@@ -40,29 +42,31 @@ module kd_fv_axi_otab #(
       .ID_W      (ID_W),
       .LEN_W     (LEN_W)
   ) dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc        (i_alloc),
-      .i_alloc_id     (i_alloc_id),
-      .i_alloc_len    (i_alloc_len),
-      .o_alloc_entry  (o_alloc_entry),
-      .o_full         (o_full),
-      .o_empty        (o_empty),
-      .o_count        (o_count),
-      .i_wdone        (i_wdone),
-      .i_wdone_entry  (i_wdone_entry),
-      .i_beat         (i_beat),
-      .i_beat_by_entry(i_beat_by_entry),
-      .i_beat_id      (i_beat_id),
-      .i_beat_entry   (i_beat_entry),
-      .i_beat_last    (i_beat_last),
-      .o_pick_valid   (o_pick_valid),
-      .o_pick_entry   (o_pick_entry),
-      .i_query_entry  (i_query_entry),
-      .o_query_id     (o_query_id),
-      .o_query_last   (o_query_last),
-      .i_check_id     (i_check_id),
-      .o_check_busy   (o_check_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_alloc          (i_alloc),
+      .i_alloc_id       (i_alloc_id),
+      .i_alloc_len      (i_alloc_len),
+      .o_alloc_entry    (o_alloc_entry),
+      .o_full           (o_full),
+      .o_empty          (o_empty),
+      .o_count          (o_count),
+      .i_wdone          (i_wdone),
+      .i_wdone_entry    (i_wdone_entry),
+      .i_beat           (i_beat),
+      .i_beat_by_entry  (i_beat_by_entry),
+      .i_beat_id        (i_beat_id),
+      .i_beat_entry     (i_beat_entry),
+      .i_beat_last      (i_beat_last),
+      .i_pick_skip      (i_pick_skip),
+      .i_pick_skip_entry(i_pick_skip_entry),
+      .o_pick_valid     (o_pick_valid),
+      .o_pick_entry     (o_pick_entry),
+      .i_query_entry    (i_query_entry),
+      .o_query_id       (o_query_id),
+      .o_query_last     (o_query_last),
+      .i_check_id       (i_check_id),
+      .o_check_busy     (o_check_busy)
   );
 
   // MODEL
@@ -79,6 +83,7 @@ module kd_fv_axi_otab #(
   logic [ENTRIES-1:0] m_head;  // oldest live entry of its ID
   logic [ENTRIES-1:0] m_w_next;  // oldest live entry still waiting for its last W beat
   logic [ENTRIES-1:0] m_answerable;
+  logic [ENTRIES-1:0] m_pickable;  // answerable once the skip entry has left
   logic [IDS-1:0] m_busy;
   logic [TAB_W-1:0] m_charged;  // entry the beat belongs to
   logic m_charged_found;
@@ -94,8 +99,14 @@ module kd_fv_axi_otab #(
       for (int f = 0; f < ENTRIES; f++) begin
         if (m_valid_r[f] && m_older_r[f][e] && (m_id_r[f] == m_id_r[e])) m_head[e] = 1'b0;
         if (m_valid_r[f] && !m_wdone_r[f] && m_older_r[f][e]) m_w_next[e] = 1'b0;
+        if (m_valid_r[f] && m_older_r[f][e] && (m_id_r[f] == m_id_r[e])
+            && !(i_pick_skip && (i_pick_skip_entry == TAB_W'(f)))) begin
+          m_pickable[e] = 1'b0;
+        end
       end
       m_answerable[e] = m_head[e] && (!NEED_WDONE || m_wdone_r[e]);
+      m_pickable[e] = m_valid_r[e] && (!NEED_WDONE || m_wdone_r[e])
+                      && !(i_pick_skip && (i_pick_skip_entry == TAB_W'(e)));
       if (m_valid_r[e]) m_busy[m_id_r[e]] = 1'b1;
       m_count = m_count + CNT_W'(m_valid_r[e]);
     end
@@ -144,6 +155,7 @@ module kd_fv_axi_otab #(
   logic env_wdone_ok;
   logic env_beat_ok;
   logic env_last_ok;
+  logic env_skip_ok;
 
   // Allocate only with room, write entries with length 0 (one B each); the last W beats come in
   // allocation order, after their allocation
@@ -152,6 +164,8 @@ module kd_fv_axi_otab #(
   // A response goes to an answerable entry: by ID from the link, by entry from the generator
   assign env_beat_ok  = !i_beat || (m_charged_found && m_answerable[m_charged]);
   assign env_last_ok  = !i_beat || (i_beat_last == (m_beats_r[m_charged] == m_len_r[m_charged]));
+  // The generator skips only the entry it is answering
+  assign env_skip_ok  = !i_pick_skip || m_answerable[i_pick_skip_entry];
 
   // Properties as expressions
   logic prop_alloc_free;
@@ -178,9 +192,9 @@ module kd_fv_axi_otab #(
   assign prop_count = (o_count == m_count) && (o_empty == (m_count == '0))
                       && (o_full == (m_count == CNT_W'(ENTRIES)));
   assign prop_busy = (o_check_busy == m_busy[i_check_id]);
-  // the generator is offered exactly the answerable heads
-  assign prop_pick = !o_pick_valid || m_answerable[o_pick_entry];
-  assign prop_pick_progress = (m_answerable == '0) || o_pick_valid;
+  // the generator is offered exactly the heads answerable once the skip entry has left
+  assign prop_pick = !o_pick_valid || m_pickable[o_pick_entry];
+  assign prop_pick_progress = (m_pickable == '0) || o_pick_valid;
   assign prop_query = !m_valid_r[i_query_entry] || ((o_query_id == m_id_r[i_query_entry])
                       && (o_query_last == (m_beats_r[i_query_entry] == m_len_r[i_query_entry])));
 
@@ -200,6 +214,8 @@ module kd_fv_axi_otab #(
   assume property (@(posedge i_clk) !i_rst_n || env_beat_ok);
   u_last :
   assume property (@(posedge i_clk) !i_rst_n || env_last_ok);
+  u_skip :
+  assume property (@(posedge i_clk) !i_rst_n || env_skip_ok);
 
   a_alloc_free :
   assert property (@(posedge i_clk) !i_rst_n || prop_alloc_free);
@@ -227,6 +243,9 @@ module kd_fv_axi_otab #(
                   && (i_beat_id == i_alloc_id) && m_head[m_charged] && (m_count == CNT_W'(1)));
   c_pop_by_id_when_full :
   cover property (@(posedge i_clk) i_rst_n && m_pop && !i_beat_by_entry && o_full);
+  c_skip_to_successor :
+  cover property (@(posedge i_clk) i_rst_n && i_pick_skip && o_pick_valid
+                  && (m_id_r[o_pick_entry] == m_id_r[i_pick_skip_entry]));
 `else
   // CONCURRENT FORM (simulation)
   u_alloc :
@@ -240,6 +259,9 @@ module kd_fv_axi_otab #(
   u_last :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_beat |-> i_beat_last == (m_beats_r[m_charged] == m_len_r[m_charged]));
+  u_skip :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pick_skip |-> m_answerable[i_pick_skip_entry]);
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !m_valid_r[o_alloc_entry]);
@@ -253,9 +275,9 @@ module kd_fv_axi_otab #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_check_busy == m_busy[i_check_id]);
   a_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pick_valid |-> m_answerable[o_pick_entry]);
+                   o_pick_valid |-> m_pickable[o_pick_entry]);
   a_pick_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (m_answerable != '0) |-> o_pick_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (m_pickable != '0) |-> o_pick_valid);
   a_query :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    m_valid_r[i_query_entry] |-> o_query_id == m_id_r[i_query_entry]

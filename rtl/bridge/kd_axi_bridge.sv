@@ -6,6 +6,7 @@ module kd_axi_bridge
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_link_down,
+    output logic                      o_drain_busy,      // requests from before a link-down open
     // SUBORDINATE PORT
     input  logic                      i_s_axi_awvalid,
     output logic                      o_s_axi_awready,
@@ -193,7 +194,8 @@ module kd_axi_bridge
       .o_wresp_ready(o_rx_ready[IX_WRESP]),
       .i_wresp_line (i_rx_line[IX_WRESP]),
       .o_rd_count   (sub_rd_count),
-      .o_wr_count   (sub_wr_count)
+      .o_wr_count   (sub_wr_count),
+      .o_drain_busy (o_drain_busy)
   );
 
   // MANAGER SIDE

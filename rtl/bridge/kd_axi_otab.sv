@@ -28,7 +28,9 @@ module kd_axi_otab
     input  logic [ ID_W-1:0] i_beat_id,
     input  logic [TAB_W-1:0] i_beat_entry,
     input  logic             i_beat_last,
-    // oldest entry of some ID that may be answered now
+    // oldest entry of some ID that may be answered now, with the skip entry taken as gone
+    input  logic             i_pick_skip,
+    input  logic [TAB_W-1:0] i_pick_skip_entry,
     output logic             o_pick_valid,
     output logic [TAB_W-1:0] o_pick_entry,
     // state of one entry for the error generator
@@ -66,6 +68,9 @@ module kd_axi_otab
   logic pop_only_entry;
   logic alloc_empty_list;
   logic [ENTRIES-1:0] pick_mask;
+  logic skip_tail;
+  logic [ENTRIES-1:0] skip_mask;
+  logic [ENTRIES-1:0] skip_next_mask;
 
   // FREE ENTRY
   always_comb begin
@@ -85,8 +90,19 @@ module kd_axi_otab
   assign o_count = count_r;
 
   // ANSWERABLE ENTRY
+  // The generator names the entry whose last beat it may give in this cycle. The pick leaves that
+  // entry out and counts its successor as a head, so the next entry starts without a gap.
+  assign skip_tail = (tail_r[id_r[i_pick_skip_entry]] == i_pick_skip_entry);
+
   always_comb begin
-    pick_mask = valid_r & is_head_r & (NEED_WDONE ? wdone_r : '1);
+    for (int e = 0; e < ENTRIES; e++) begin
+      skip_mask[e] = i_pick_skip && (i_pick_skip_entry == TAB_W'(e));
+      skip_next_mask[e] = i_pick_skip && !skip_tail && (next_r[i_pick_skip_entry] == TAB_W'(e));
+    end
+  end
+
+  always_comb begin
+    pick_mask = valid_r & ~skip_mask & (is_head_r | skip_next_mask) & (NEED_WDONE ? wdone_r : '1);
     o_pick_entry = '0;
     o_pick_valid = |pick_mask;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
@@ -171,6 +187,9 @@ module kd_axi_otab
   a_beat_by_id_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_beat && !i_beat_by_entry |-> busy_r[i_beat_id]);
+  a_skip_answerable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pick_skip |-> valid_r[i_pick_skip_entry] && is_head_r[i_pick_skip_entry]);
   a_last_on_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_beat |-> (i_beat_last == (beats_r[beat_entry] == len_r[beat_entry])));

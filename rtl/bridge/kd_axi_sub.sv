@@ -48,7 +48,8 @@ module kd_axi_sub
     input  kd_line_t                    i_wresp_line,
     // outstanding transactions
     output logic       [ AXI_CNT_W-1:0] o_rd_count,
-    output logic       [ AXI_CNT_W-1:0] o_wr_count
+    output logic       [ AXI_CNT_W-1:0] o_wr_count,
+    output logic                        o_drain_busy
 );
 
   localparam int unsigned AW_Q_W = $bits(kd_axi_ax_t) + AXI_TAB_W;
@@ -68,6 +69,10 @@ module kd_axi_sub
   logic wr_err;
   logic rtab_empty;
   logic wtab_empty;
+  logic link_down_r;
+  logic down_edge;
+  logic rd_drain_r;  // reads accepted before the link-down are still being answered
+  logic wr_drain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -78,8 +83,29 @@ module kd_axi_sub
   end
 
   assign port_en = ready_en_r && i_rst_n;
-  assign rd_err  = i_link_down || (rd_err_r && !rtab_empty);
-  assign wr_err  = i_link_down || (wr_err_r && !wtab_empty);
+  assign rd_err = i_link_down || (rd_err_r && !rtab_empty);
+  assign wr_err = i_link_down || (wr_err_r && !wtab_empty);
+
+  // DRAIN AFTER A LINK-DOWN
+  // New requests wait until everything accepted up to the link-down cycle has been answered. That
+  // bounds the drain by the beats owed at the link-down, and the next bring-up waits for it.
+  assign down_edge = i_link_down && !link_down_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_down_r <= 1'b1;
+      rd_drain_r  <= 1'b0;
+      wr_drain_r  <= 1'b0;
+    end else begin
+      link_down_r <= i_link_down;
+      if (down_edge) rd_drain_r <= 1'b1;
+      else if (o_rd_count == '0) rd_drain_r <= 1'b0;
+      if (down_edge) wr_drain_r <= 1'b1;
+      else if (o_wr_count == '0) wr_drain_r <= 1'b0;
+    end
+  end
+
+  assign o_drain_busy = rd_drain_r || wr_drain_r;
 
   // ===================== READS =====================
   logic rtab_full;
@@ -101,7 +127,7 @@ module kd_axi_sub
 
   assign o_rd_count = rtab_count + AXI_CNT_W'(r_lasts_r);
   assign rd_limit = (o_rd_count == AXI_CNT_W'(AXI_MAX_OUTSTANDING));
-  assign o_arready = port_en && !rtab_full && !rd_limit && !(rd_err && !i_link_down)
+  assign o_arready = port_en && !rtab_full && !rd_limit && !rd_drain_r && !(rd_err && !i_link_down)
                      && (rd_err || rreq_rec_ready);
   assign ar_hs = i_arvalid && o_arready;
   assign rreq_rec_valid = ar_hs && !rd_err;
@@ -168,16 +194,19 @@ module kd_axi_sub
   assign rresp_take = link_r_beat ? REC_WORDS_W'(REC_BEAT_WORDS) : '0;
 
   // SLVERR beats for reads left outstanding at link-down
+  // The next entry is loaded with the last beat of the current one, so beats leave one per cycle.
   logic rd_pick_valid;
   logic [AXI_TAB_W-1:0] rd_pick_entry;
   logic rd_gen_active_r;
   logic [AXI_TAB_W-1:0] rd_gen_entry_r;
   logic [AXI_ID_W-1:0] rd_gen_id;
   logic rd_gen_last;
+  logic rd_gen_load;
   logic gen_r_beat;
   logic rd_check_busy;
 
-  assign gen_r_beat = rd_err && rd_gen_active_r && !r_fifo_full;
+  assign gen_r_beat  = rd_err && rd_gen_active_r && !r_fifo_full;
+  assign rd_gen_load = rd_err && (!rd_gen_active_r || (gen_r_beat && rd_gen_last));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,13 +215,9 @@ module kd_axi_sub
       rd_err_r        <= 1'b1;
     end else begin
       rd_err_r <= rd_err;
-      if (!rd_gen_active_r) begin
-        if (rd_err && rd_pick_valid) begin
-          rd_gen_active_r <= 1'b1;
-          rd_gen_entry_r  <= rd_pick_entry;
-        end
-      end else if (gen_r_beat && rd_gen_last) begin
-        rd_gen_active_r <= 1'b0;
+      if (rd_gen_load) begin
+        rd_gen_active_r <= rd_pick_valid;
+        rd_gen_entry_r  <= rd_pick_entry;
       end
     end
   end
@@ -200,29 +225,31 @@ module kd_axi_sub
   kd_axi_otab #(
       .NEED_WDONE(1'b0)
   ) u_rtab (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc        (ar_hs),
-      .i_alloc_id     (i_ar.id),
-      .i_alloc_len    (i_ar.len),
-      .o_alloc_entry  (rtab_alloc_entry),
-      .o_full         (rtab_full),
-      .o_empty        (rtab_empty),
-      .o_count        (rtab_count),
-      .i_wdone        (1'b0),
-      .i_wdone_entry  ('0),
-      .i_beat         (link_r_beat || gen_r_beat),
-      .i_beat_by_entry(gen_r_beat),
-      .i_beat_id      (r_rec.info.id),
-      .i_beat_entry   (rd_gen_entry_r),
-      .i_beat_last    (gen_r_beat ? rd_gen_last : r_rec.info.last),
-      .o_pick_valid   (rd_pick_valid),
-      .o_pick_entry   (rd_pick_entry),
-      .i_query_entry  (rd_gen_entry_r),
-      .o_query_id     (rd_gen_id),
-      .o_query_last   (rd_gen_last),
-      .i_check_id     (r_rec.info.id),
-      .o_check_busy   (rd_check_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_alloc          (ar_hs),
+      .i_alloc_id       (i_ar.id),
+      .i_alloc_len      (i_ar.len),
+      .o_alloc_entry    (rtab_alloc_entry),
+      .o_full           (rtab_full),
+      .o_empty          (rtab_empty),
+      .o_count          (rtab_count),
+      .i_wdone          (1'b0),
+      .i_wdone_entry    ('0),
+      .i_beat           (link_r_beat || gen_r_beat),
+      .i_beat_by_entry  (gen_r_beat),
+      .i_beat_id        (r_rec.info.id),
+      .i_beat_entry     (rd_gen_entry_r),
+      .i_beat_last      (gen_r_beat ? rd_gen_last : r_rec.info.last),
+      .i_pick_skip      (rd_gen_active_r),
+      .i_pick_skip_entry(rd_gen_entry_r),
+      .o_pick_valid     (rd_pick_valid),
+      .o_pick_entry     (rd_pick_entry),
+      .i_query_entry    (rd_gen_entry_r),
+      .o_query_id       (rd_gen_id),
+      .o_query_last     (rd_gen_last),
+      .i_check_id       (r_rec.info.id),
+      .o_check_busy     (rd_check_busy)
   );
 
   // R output
@@ -282,7 +309,8 @@ module kd_axi_sub
 
   assign o_wr_count = wtab_count + AXI_CNT_W'(b_waiting);
   assign wr_limit = (o_wr_count == AXI_CNT_W'(AXI_MAX_OUTSTANDING));
-  assign o_awready = port_en && !wtab_full && !wr_limit && !awq_full && !(wr_err && !i_link_down);
+  assign o_awready = port_en && !wtab_full && !wr_limit && !awq_full && !wr_drain_r
+                     && !(wr_err && !i_link_down);
   assign aw_hs = i_awvalid && o_awready;
 
   // verilator lint_off PINCONNECTEMPTY
@@ -413,6 +441,7 @@ module kd_axi_sub
   logic [AXI_TAB_W-1:0] wr_gen_entry_r;
   logic [AXI_ID_W-1:0] wr_gen_id;
   logic wr_gen_last;
+  logic wr_gen_load;
   logic wr_check_busy;
 
   assign o_wresp_ready = port_en && (wr_err || wresp_line_ready);
@@ -432,11 +461,12 @@ module kd_axi_sub
       .i_take      (link_b ? REC_WORDS_W'(REC_RESP_WORDS) : '0)
   );
 
-  assign b_rec  = wresp_window;
+  assign b_rec = wresp_window;
   assign link_b = !wr_err && (wresp_count != '0) && !b_fifo_full;
 
-  // SLVERR responses for writes left outstanding at link-down, one every other cycle
-  assign gen_b  = wr_err && wr_gen_valid_r && !b_fifo_full;
+  // SLVERR responses for writes left outstanding at link-down, one per cycle
+  assign gen_b = wr_err && wr_gen_valid_r && !b_fifo_full;
+  assign wr_gen_load = wr_err && (!wr_gen_valid_r || gen_b);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -445,11 +475,9 @@ module kd_axi_sub
       wr_err_r       <= 1'b1;
     end else begin
       wr_err_r <= wr_err;
-      if (!wr_gen_valid_r) begin
-        wr_gen_valid_r <= wr_err && wr_pick_valid;
+      if (wr_gen_load) begin
+        wr_gen_valid_r <= wr_pick_valid;
         wr_gen_entry_r <= wr_pick_entry;
-      end else if (gen_b) begin
-        wr_gen_valid_r <= 1'b0;
       end
     end
   end
@@ -457,29 +485,31 @@ module kd_axi_sub
   kd_axi_otab #(
       .NEED_WDONE(1'b1)
   ) u_wtab (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc        (aw_hs),
-      .i_alloc_id     (i_aw.id),
-      .i_alloc_len    ('0),
-      .o_alloc_entry  (wtab_alloc_entry),
-      .o_full         (wtab_full),
-      .o_empty        (wtab_empty),
-      .o_count        (wtab_count),
-      .i_wdone        (w_hs && i_wlast),
-      .i_wdone_entry  (w_entry),
-      .i_beat         (link_b || gen_b),
-      .i_beat_by_entry(gen_b),
-      .i_beat_id      (b_rec.id),
-      .i_beat_entry   (wr_gen_entry_r),
-      .i_beat_last    (1'b1),
-      .o_pick_valid   (wr_pick_valid),
-      .o_pick_entry   (wr_pick_entry),
-      .i_query_entry  (wr_gen_entry_r),
-      .o_query_id     (wr_gen_id),
-      .o_query_last   (wr_gen_last),
-      .i_check_id     (b_rec.id),
-      .o_check_busy   (wr_check_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_alloc          (aw_hs),
+      .i_alloc_id       (i_aw.id),
+      .i_alloc_len      ('0),
+      .o_alloc_entry    (wtab_alloc_entry),
+      .o_full           (wtab_full),
+      .o_empty          (wtab_empty),
+      .o_count          (wtab_count),
+      .i_wdone          (w_hs && i_wlast),
+      .i_wdone_entry    (w_entry),
+      .i_beat           (link_b || gen_b),
+      .i_beat_by_entry  (gen_b),
+      .i_beat_id        (b_rec.id),
+      .i_beat_entry     (wr_gen_entry_r),
+      .i_beat_last      (1'b1),
+      .i_pick_skip      (wr_gen_valid_r),
+      .i_pick_skip_entry(wr_gen_entry_r),
+      .o_pick_valid     (wr_pick_valid),
+      .o_pick_entry     (wr_pick_entry),
+      .i_query_entry    (wr_gen_entry_r),
+      .o_query_id       (wr_gen_id),
+      .o_query_last     (wr_gen_last),
+      .i_check_id       (b_rec.id),
+      .o_check_busy     (wr_check_busy)
   );
 
   assign b_push_data = gen_b ? {wr_gen_id, AXI_RESP_SLVERR} : {b_rec.id, b_rec.resp};
@@ -525,6 +555,15 @@ module kd_axi_sub
   assert property (@(posedge i_clk) !i_rst_n || !$past(
       i_rst_n
   ) |-> !o_rvalid && !o_bvalid && !o_wreq_valid && !o_rreq_valid);
+  // New requests wait for the drain, and the drain of reads has no gap between entries
+  a_drain_holds_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_drain_r |-> !o_arready);
+  a_drain_holds_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_drain_r |-> !o_awready);
+  a_read_drain_full_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_drain_r && $past(
+      rd_drain_r
+  ) && !rtab_empty |-> rd_gen_active_r);
   a_up_read_carried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_link_down && o_arready |-> !rd_err);
   a_up_write_carried :

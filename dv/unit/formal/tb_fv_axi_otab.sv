@@ -22,6 +22,8 @@ module tb_fv_axi_otab;
   logic [1:0][ID_W-1:0] beat_id;
   logic [1:0][TAB_W-1:0] beat_entry;
   logic [1:0] beat_last;
+  logic [1:0] pick_skip;
+  logic [1:0][TAB_W-1:0] pick_skip_entry;
   logic [1:0][TAB_W-1:0] query_entry;
   logic [1:0][ID_W-1:0] check_id;
   logic [1:0][TAB_W-1:0] alloc_entry;
@@ -42,29 +44,31 @@ module tb_fv_axi_otab;
         .ID_W      (ID_W),
         .LEN_W     (LEN_W)
     ) harness (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_alloc        (alloc[t]),
-        .i_alloc_id     (alloc_id[t]),
-        .i_alloc_len    (alloc_len[t]),
-        .i_wdone        (wdone[t]),
-        .i_wdone_entry  (wdone_entry[t]),
-        .i_beat         (beat[t]),
-        .i_beat_by_entry(beat_by_entry[t]),
-        .i_beat_id      (beat_id[t]),
-        .i_beat_entry   (beat_entry[t]),
-        .i_beat_last    (beat_last[t]),
-        .i_query_entry  (query_entry[t]),
-        .i_check_id     (check_id[t]),
-        .o_alloc_entry  (alloc_entry[t]),
-        .o_full         (full[t]),
-        .o_empty        (empty[t]),
-        .o_count        (count[t]),
-        .o_pick_valid   (pick_valid[t]),
-        .o_pick_entry   (pick_entry[t]),
-        .o_query_id     (query_id[t]),
-        .o_query_last   (query_last[t]),
-        .o_check_busy   (check_busy[t])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_alloc          (alloc[t]),
+        .i_alloc_id       (alloc_id[t]),
+        .i_alloc_len      (alloc_len[t]),
+        .i_wdone          (wdone[t]),
+        .i_wdone_entry    (wdone_entry[t]),
+        .i_beat           (beat[t]),
+        .i_beat_by_entry  (beat_by_entry[t]),
+        .i_beat_id        (beat_id[t]),
+        .i_beat_entry     (beat_entry[t]),
+        .i_beat_last      (beat_last[t]),
+        .i_pick_skip      (pick_skip[t]),
+        .i_pick_skip_entry(pick_skip_entry[t]),
+        .i_query_entry    (query_entry[t]),
+        .i_check_id       (check_id[t]),
+        .o_alloc_entry    (alloc_entry[t]),
+        .o_full           (full[t]),
+        .o_empty          (empty[t]),
+        .o_count          (count[t]),
+        .o_pick_valid     (pick_valid[t]),
+        .o_pick_entry     (pick_entry[t]),
+        .o_query_id       (query_id[t]),
+        .o_query_last     (query_last[t]),
+        .o_check_busy     (check_busy[t])
     );
   end
 
@@ -81,6 +85,7 @@ module tb_fv_axi_otab;
   int unsigned pop_alloc_same_id[2];
   int unsigned pop_by_id_full[2];
   int unsigned by_entry_beats[2];
+  int unsigned skip_successor[2];
 
   for (genvar t = 0; t < 2; t++) begin : g_count
     always @(posedge i_clk) begin
@@ -93,6 +98,9 @@ module tb_fv_axi_otab;
           pop_alloc_same_id[t]++;
         if (g_table[t].harness.m_pop && !beat_by_entry[t] && full[t]) pop_by_id_full[t]++;
         if (beat[t] && beat_by_entry[t]) by_entry_beats[t]++;
+        if (pick_skip[t] && pick_valid[t]
+            && g_table[t].harness.m_id_r[pick_entry[t]] == g_table[t].harness.m_id_r[pick_skip_entry[t]])
+          skip_successor[t]++;
       end
     end
   end
@@ -149,6 +157,17 @@ module tb_fv_axi_otab;
       end
     end
 
+    // the generator skips the entry it answers, or an answerable entry it holds
+    pick_skip[t] = 1'b0;
+    pick_skip_entry[t] = TAB_W'($urandom);
+    if (beat[t] && beat_by_entry[t]) begin
+      pick_skip[t] = 1'b1;
+      pick_skip_entry[t] = beat_entry[t];
+    end else if (picks.size() != 0 && $urandom_range(0, 99) < 30) begin
+      pick_skip[t] = 1'b1;
+      pick_skip_entry[t] = TAB_W'(picks[$urandom_range(0, picks.size()-1)]);
+    end
+
     query_entry[t] = TAB_W'($urandom);
     check_id[t] = ID_W'($urandom);
   endtask
@@ -160,6 +179,7 @@ module tb_fv_axi_otab;
     alloc = '0;
     wdone = '0;
     beat = '0;
+    pick_skip = '0;
     for (int epoch = 0; epoch < EPOCHS; epoch++) begin
       automatic int unsigned busy_pct = $urandom_range(20, 90);
       @(negedge i_clk);
@@ -167,6 +187,7 @@ module tb_fv_axi_otab;
       alloc = '0;
       wdone = '0;
       beat = '0;
+      pick_skip = '0;
       @(negedge i_clk);
       i_rst_n = 1'b1;
       for (int cycle = 0; cycle < EPOCH_CYCLES; cycle++) begin
@@ -178,10 +199,11 @@ module tb_fv_axi_otab;
     @(negedge i_clk);
     for (int t = 0; t < 2; t++) begin
       $display(
-          "RESULT formal_axi_otab table %0d full_two_ids=%0d pop_alloc_same_id=%0d pop_by_id_full=%0d by_entry=%0d",
-          t, full_two_ids[t], pop_alloc_same_id[t], pop_by_id_full[t], by_entry_beats[t]);
+          "RESULT formal_axi_otab table %0d full_two_ids=%0d pop_alloc_same_id=%0d pop_by_id_full=%0d by_entry=%0d skip_successor=%0d",
+          t, full_two_ids[t], pop_alloc_same_id[t], pop_by_id_full[t], by_entry_beats[t],
+          skip_successor[t]);
       if (full_two_ids[t] == 0 || pop_alloc_same_id[t] == 0 || pop_by_id_full[t] == 0 ||
-          by_entry_beats[t] == 0)
+          by_entry_beats[t] == 0 || skip_successor[t] == 0)
         $fatal(1, "TEST FAILED: table %0d missed a corner", t);
     end
     $display("TEST PASSED");
