@@ -244,8 +244,10 @@ Link-down
 The link goes down when ``CTRL.LINK_EN`` is cleared (the adapter also sends DOWN), when DOWN arrives, when the
 peer sends PARAM while the link is up or retraining (the peer has restarted), when the peer's sideband is
 quiet, when a retrain fails, or when a sideband request runs out of retries. The controller pulses ``abort``,
-raises ``link_down`` and holds it for a 64-cycle drain. It then waits 256 cycles and, if ``CTRL.LINK_EN`` is
-still set, starts a new bring-up.
+raises ``link_down`` and holds it for a 64-cycle drain. It then waits at least 256 cycles and, if
+``CTRL.LINK_EN`` is still set, starts a new bring-up once the AXI subordinate has answered every request
+that was open at the link-down (``i_drain_busy`` low). A bring-up from the disabled state waits for the
+same signal.
 
 Peer restart
 ~~~~~~~~~~~~
@@ -334,7 +336,7 @@ Link states
      - link-down drain
    * - 9
      - down
-     - pause before a new bring-up
+     - pause before a new bring-up, and the wait for the AXI drain
 
 ``link_down`` is high from a link-down until ``tx_en`` rises in the align state of the next bring-up, and
 stays low through a retrain. ``LANE_STATUS`` and ``STATUS.spares`` describe the

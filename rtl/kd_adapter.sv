@@ -152,6 +152,7 @@ module kd_adapter
   logic init;
   logic abort;
   logic link_down;
+  logic axi_drain_busy;
   logic rx_drained;
   logic rs_dec_idle;
   logic link_rx_idle;
@@ -361,6 +362,7 @@ module kd_adapter
       .i_mode_req      (mode_req),
       .i_mode_req_wr   (mode_req_wr),
       .i_repair_thresh (repair_thresh),
+      .i_drain_busy    (axi_drain_busy),
       .o_tx_en         (tx_en),
       .o_rx_en         (rx_en),
       .o_init          (init),
@@ -414,6 +416,7 @@ module kd_adapter
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_link_down     (link_down),
+      .o_drain_busy    (axi_drain_busy),
       .i_s_axi_awvalid (i_s_axi_awvalid),
       .o_s_axi_awready (o_s_axi_awready),
       .i_s_axi_awid    (i_s_axi_awid),

@@ -27,6 +27,7 @@ module kd_train
     input  kd_mode_t                                        i_mode_req,
     input  logic                                            i_mode_req_wr,
     input  logic           [          15:0]                 i_repair_thresh,
+    input  logic                                            i_drain_busy,
     // link layer control
     output logic                                            o_tx_en,
     output logic                                            o_rx_en,
@@ -310,7 +311,7 @@ module kd_train
       state_nxt = T_LOCK;
     end else begin
       unique case (state_r)
-        T_DISABLED: if (i_link_en) state_nxt = T_PARAM;
+        T_DISABLED: if (i_link_en && !i_drain_busy) state_nxt = T_PARAM;
         T_PARAM: begin
           if (!i_link_en) state_nxt = T_DISABLED;
           else if (param_acked_r && peer_param_r) state_nxt = T_LOCK;
@@ -336,7 +337,7 @@ module kd_train
         T_DRAIN: if (timer_r == TIMER_W'(DRAIN_CYCLES)) state_nxt = T_DOWN;
         T_DOWN: begin
           if (!i_link_en) state_nxt = T_DISABLED;
-          else if (timer_r == TIMER_W'(DOWN_HOLD)) state_nxt = T_PARAM;
+          else if (timer_r >= TIMER_W'(DOWN_HOLD) && !i_drain_busy) state_nxt = T_PARAM;
         end
         default: state_nxt = T_DISABLED;
       endcase

@@ -432,6 +432,7 @@ module tb_lane_train;
         .i_mode_req      (mode_req[s]),
         .i_mode_req_wr   (mode_req_wr[s]),
         .i_repair_thresh (repair_thresh[s]),
+        .i_drain_busy    (1'b0),
         .o_tx_en         (tx_en[s]),
         .o_rx_en         (rx_en[s]),
         .o_init          (init[s]),
