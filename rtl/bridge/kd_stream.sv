@@ -143,6 +143,7 @@ module kd_stream
   logic [CHANNELS-1:0] stale;
   logic forward;
   logic cut;
+  logic cut_wait_r;  // a cut packet still owes its closing beat
   kd_line_t grant_line;
   logic [KEEP_W-1:0] grant_keep;
 
@@ -167,8 +168,10 @@ module kd_stream
   end
 
   assign grant_line = i_rx_line[grant];
-  assign cut = busy_r && i_link_down;
-  assign forward = grant_valid && !i_link_down && !out_full;
+  // The closing beat of a cut packet waits for room, also past the link-down, and nothing of a new
+  // packet goes out before it.
+  assign cut = busy_r && (i_link_down || cut_wait_r);
+  assign forward = grant_valid && !i_link_down && !cut && !out_full;
   assign out_push = forward || (cut && !out_full);
 
   always_comb begin
@@ -192,11 +195,13 @@ module kd_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r   <= 1'b0;
-      cur_r    <= '0;
-      rr_r     <= '0;
-      resync_r <= '1;
+      busy_r     <= 1'b0;
+      cur_r      <= '0;
+      rr_r       <= '0;
+      resync_r   <= '1;
+      cut_wait_r <= 1'b0;
     end else begin
+      cut_wait_r <= cut && out_full;
       if (i_link_down) resync_r <= '1;
       else begin
         for (int c = 0; c < CHANNELS; c++) begin
@@ -253,6 +258,8 @@ module kd_stream
                    o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid && $stable(
       {o_m_axis_tdata, o_m_axis_tkeep, o_m_axis_tlast, o_m_axis_tdest, o_m_axis_tuser}
   ));
+  a_cut_closes_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_wait_r |-> busy_r && !forward);
   a_packet_starts_with_som :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) forward && !busy_r |-> grant_line.som);
   // No ready or valid in reset or in the first cycle after it

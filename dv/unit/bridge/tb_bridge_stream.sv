@@ -84,6 +84,7 @@ module tb_bridge_stream;
   int unsigned delivered = 0, cut_packets = 0, drops = 0, out_beats = 0, in_beats = 0;
   int unsigned bp_pct = 30;
   int unsigned out_bp_pct = 30;
+  bit hold_out = 0;  // output held in the middle of a packet across a link-down
   int unsigned max_len = 600;
   int unsigned only_channel = CHANNELS;  // CHANNELS means all
 
@@ -306,7 +307,7 @@ module tb_bridge_stream;
         end
       end
       s_tvalid <= s_shown;
-      m_tready <= chance(100 - out_bp_pct);
+      m_tready <= !hold_out && chance(100 - out_bp_pct);
 
       for (int c = 0; c < CHANNELS; c++) begin
         tx_ready[c] <= chance(100 - bp_pct);
@@ -412,6 +413,25 @@ module tb_bridge_stream;
       repeat ($urandom_range(20, 600)) @(posedge i_clk);
       @(negedge i_clk);
       link_down_for($urandom_range(3, 200));
+    end
+    wait_quiet(300000);
+
+    // Output held from the middle of a packet until after the link is up again
+    for (int episode = 0; episode < 10; episode++) begin
+      automatic int unsigned waited = 0;
+      plan(40);
+      while (!rx_open && waited < 5000) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      @(negedge i_clk);
+      hold_out = 1;
+      repeat (4) @(posedge i_clk);
+      @(negedge i_clk);
+      link_down_for($urandom_range(3, 40));
+      repeat ($urandom_range(5, 60)) @(posedge i_clk);
+      @(negedge i_clk);
+      hold_out = 0;
     end
     wait_quiet(300000);
 
