@@ -353,6 +353,77 @@ module tb_bridge_axi;
     return n;
   endfunction
 
+  // ===================== DRAIN BOUND =====================
+  // Every request open at a link-down ends within DRAIN_SLACK cycles plus one cycle per response
+  // beat owed, not counting cycles in which the response channel is held by its ready.
+  localparam int unsigned DRAIN_SLACK = 2;
+  bit drain_rd[int unsigned];  // serials of reads open at the last link-down
+  bit drain_wr[int unsigned];
+  int unsigned drain_t0 = 0;
+  int unsigned drain_r_beats = 0;
+  int unsigned drain_r_stalls = 0;
+  int unsigned drain_w_from = 0;  // the link-down or the last W beat of an open write after it
+  int unsigned drain_w_left = 0;  // open writes at that point
+  int unsigned drain_b_stalls = 0;
+  int unsigned drain_r_worst = 0;  // cycles over the beat count, worst drain
+  int unsigned drain_w_worst = 0;
+  int unsigned drain_r_longest = 0;
+  int unsigned drain_count = 0;
+
+  function automatic void drain_start();
+    drain_rd.delete();
+    drain_wr.delete();
+    drain_t0 = cycle;
+    drain_r_beats = 0;
+    drain_r_stalls = 0;
+    drain_b_stalls = 0;
+    for (int i = 0; i < AXI_IDS; i++) begin
+      foreach (rd_out[i][k]) begin
+        drain_rd[rd_out[i][k].serial] = 1;
+        drain_r_beats += 32'(rd_out[i][k].ax.len) + 1 - rd_out[i][k].beats;
+      end
+      foreach (wr_out[i][k]) drain_wr[wr_out[i][k].serial] = 1;
+    end
+    drain_w_from = cycle;
+    drain_w_left = drain_wr.num();
+    if (drain_rd.num() + drain_wr.num() != 0) drain_count++;
+  endfunction
+
+  task automatic drain_read_done(int unsigned serial);
+    int unsigned used;
+    if (!drain_rd.exists(serial)) return;
+    drain_rd.delete(serial);
+    if (drain_rd.num() != 0) return;
+    used = cycle - drain_t0;
+    if (used > drain_r_longest) drain_r_longest = used;
+    if (used > drain_r_beats + drain_r_stalls + DRAIN_SLACK)
+      fail($sformatf(
+           "reads open at the link-down took %0d cycles for %0d beats and %0d stalls",
+           used,
+           drain_r_beats,
+           drain_r_stalls
+           ));
+    if (used > drain_r_beats + drain_r_stalls && used - drain_r_beats - drain_r_stalls > drain_r_worst)
+      drain_r_worst = used - drain_r_beats - drain_r_stalls;
+  endtask
+
+  task automatic drain_write_done(int unsigned serial);
+    int unsigned used;
+    if (!drain_wr.exists(serial)) return;
+    drain_wr.delete(serial);
+    if (drain_wr.num() != 0) return;
+    used = cycle - drain_w_from;
+    if (used > drain_w_left + drain_b_stalls + DRAIN_SLACK)
+      fail($sformatf(
+           "writes open at the link-down took %0d cycles after their last W beat for %0d B and %0d stalls",
+           used,
+           drain_w_left,
+           drain_b_stalls
+           ));
+    if (used > drain_w_left + drain_b_stalls && used - drain_w_left - drain_b_stalls > drain_w_worst)
+      drain_w_worst = used - drain_w_left - drain_b_stalls;
+  endtask
+
   // ===================== OBSERVE AT THE CLOCK EDGE =====================
   bit rx_presented[CLASSES];
   bit aw_shown = 0, ar_shown = 0, w_shown = 0, r_shown = 0, b_shown = 0;
@@ -383,6 +454,7 @@ module tb_bridge_axi;
         t.epoch = link_epoch;
         t.down = i_link_down;
         if (down_seen && !i_link_down) edge_writes++;
+        if (drain_wr.num() != 0) fail("write accepted while writes open at the link-down remain");
         aw_count++;
         wr_out[s_aw.id].push_back(t);
         wr_by_serial[t.serial] = t;
@@ -396,6 +468,11 @@ module tb_bridge_axi;
       // subordinate W
       if (s_wvalid && s_wready) begin
         w_beats++;
+        if (drain_wr.num() != 0) begin
+          drain_w_from   = cycle;
+          drain_w_left   = drain_wr.num();
+          drain_b_stalls = 0;
+        end
         if (s_wlast != (w_beat == 32'(w_plan[0].ax.len))) fail("TB W sequence");
         if (s_wlast) begin
           foreach (wr_out[w_plan[0].ax.id][k]) begin
@@ -420,6 +497,7 @@ module tb_bridge_axi;
         t.epoch = link_epoch;
         t.down = i_link_down;
         if (down_seen && !i_link_down) edge_reads++;
+        if (drain_rd.num() != 0) fail("read accepted while reads open at the link-down remain");
         ar_count++;
         rd_out[s_ar.id].push_back(t);
         rd_by_serial[t.serial] = t;
@@ -454,6 +532,7 @@ module tb_bridge_axi;
           if (s_rlast) begin
             void'(rd_out[s_rid].pop_front());
             rd_done++;
+            drain_read_done(t.serial);
           end
         end
       end
@@ -475,6 +554,7 @@ module tb_bridge_axi;
           end
           void'(wr_out[s_bid].pop_front());
           wr_done++;
+          drain_write_done(t.serial);
         end
       end
 
@@ -556,6 +636,14 @@ module tb_bridge_axi;
           rx_presented[c] = 0;
         end
       end
+    end
+    // stalls of the response channels while a drain is open
+    if (i_rst_n && drain_rd.num() != 0 && s_rvalid && !s_rready) drain_r_stalls++;
+    if (i_rst_n && drain_wr.num() != 0 && s_bvalid && !s_bready) drain_b_stalls++;
+    if (i_rst_n && i_link_down && !down_seen) drain_start();
+    if (!i_rst_n) begin
+      drain_rd.delete();
+      drain_wr.delete();
     end
     down_seen = i_link_down;
   end
@@ -857,6 +945,9 @@ module tb_bridge_axi;
         rd_peak, wr_peak, m_zero_beats, lines_moved);
     $display("RESULT axi requests taken in the first cycle of link-up: %0d reads, %0d writes",
              edge_reads, edge_writes);
+    $display(
+        "RESULT axi link-down drains %0d, longest read drain %0d cycles, worst cycles over beats and stalls: reads %0d, writes %0d (limit %0d)",
+        drain_count, drain_r_longest, drain_r_worst, drain_w_worst, DRAIN_SLACK);
     if (edge_reads == 0 || edge_writes == 0) fail("no request taken in the first cycle of link-up");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
