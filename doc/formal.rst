@@ -290,8 +290,9 @@ the subordinate port: an allocation only while ``o_full`` is low, last W beats i
 only for allocated entries, and a response beat only for an answerable entry (the oldest of its ID, and
 for the write table one whose last W beat has passed), named by its ID as from the link or by its entry
 as from the SLVERR generator, with ``i_beat_last`` set exactly on the entry's last beat. Write entries
-have length 0, as the subordinate allocates them. The properties read the table's entry state and the
-entry a beat is charged to.
+have length 0, as the subordinate allocates them. The generator may name one answerable entry as its
+skip entry (``i_pick_skip``), which the pick must treat as already answered. The properties read the
+table's entry state and the entry a beat is charged to.
 
 .. list-table::
    :header-rows: 1
@@ -308,13 +309,15 @@ entry a beat is charged to.
    * - ``a_count``, ``a_busy``
      - ``o_count``, ``o_empty``, ``o_full`` and ``o_check_busy`` follow the model
    * - ``a_pick``, ``a_pick_progress``
-     - the generator is offered only answerable entries, and one whenever any exists, so every entry
-       left at a link-down is answered
+     - the generator is offered only entries that are answerable once the skip entry has left, and one
+       whenever any exists, so every entry left at a link-down is answered and the next one is ready with
+       the last beat of the current one
    * - ``a_query``
      - the ID and last-beat flag of a live entry match the model
 
 Cover points reach a full table with both IDs and an entry waiting behind another of its ID, a by-ID pop
-while full, and an allocation of an ID in the cycle its only entry leaves. Left out: sizes above 4 entries
+while full, an allocation of an ID in the cycle its only entry leaves, and a pick of the entry behind the
+skip entry in its ID's list. Left out: sizes above 4 entries
 and 2 IDs (the design uses 32 and 64), and lengths above 3 beats. The full-size table runs in
 ``bridge_axi``.
 
@@ -376,11 +379,13 @@ one proof running side by side.
    * - rx_msgbuf ``control``, ``order``, ``cover``
      - 7, 180, 10
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
-     - 311, 561, 9
+     - 399, 702, 1
 
 The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof. The two
-``axi_otab`` prove tasks took 311 and 561 seconds side by side at a load average of 25 to 35, and the read
-task alone 53 seconds. A whole ``make formal`` without ``axi_otab`` took 5 minutes 42 seconds while the
+``axi_otab`` prove tasks took 399 and 702 seconds side by side at a load average of 9 to 15 after the
+skip input was added (311 and 561 before it, at a load average of 25 to 35), and the read task alone 53
+seconds before it. With ``FORMAL_JOBS=1`` the ``cover_wr`` engine waited for ``prove_wr`` and then took
+about a second. A whole ``make formal`` without ``axi_otab`` took 5 minutes 42 seconds while the
 load average of the machine fell from 17 to 3, and 18 minutes at a load average of 20 to 35, so the times
 grow with load. Every task has a time limit of 30 minutes (``timeout`` in its ``.sby`` file), and a task
 that reaches it fails. The ``tx_msgq`` times are those of the queue with its column RAMs at a load average

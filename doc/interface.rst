@@ -545,10 +545,13 @@ one channel long enough for its transmit queue to fill, a beat for that channel 
 every channel until the queue drains. The output port delivers whole packets, and
 beats of one packet are never interleaved with another channel's.
 
-- Link-down: a packet partly delivered at the receiver ends with a beat that has ``tlast`` and ``tuser``
-  set. Input is accepted and discarded while the link is down, and counted in ``CNT_STREAM_DROP``. After
-  link-up a channel that was in the middle of a packet keeps discarding until that packet's ``tlast``, so a
-  packet is delivered whole or not at all.
+- Link-down at the receiver: a packet partly delivered ends with a beat that has ``tlast`` and ``tuser``
+  set and ``tkeep`` zero. That beat is presented from the cycle after the link-down at the earliest and
+  waits for ``tready``, also past the next link-up, and no beat of another packet goes out before it. The
+  rest of the packet is never delivered, and a packet of which nothing was delivered is lost whole.
+- Link-down at the sender: input is accepted and discarded while the link is down, and counted in
+  ``CNT_STREAM_DROP``. After link-up a channel that was in the middle of a packet keeps discarding until
+  that packet's ``tlast``, so a packet is delivered whole or not at all.
 
 Link control
 ------------
