@@ -25,6 +25,8 @@ class kd_flit_rec;
   bit beat0_touched;
   int rx_lane_err[18];
   longint unsigned rx_last;
+  bit misread;  // read by the receiver across or after a slip, with the old flit boundary
+  int new_seq;  // sequence number taken as new at the flit start, or -1
 
   function new();
     clean = new();
@@ -154,6 +156,10 @@ class kd_lane_model;
   bit reversed;
   int sb_dly;
   int slip;  // extra cycles on every lane, a lost flit alignment when raised under traffic
+  int slip_base;  // slip with which the receiver found its flit boundary
+  int slip_seen;
+  longint unsigned slip_at;  // first receive cycle read with the current slip
+  kd_flit_rec inflight[$];  // flits sent and not yet wholly read
 
   // FAULTS
   bit err_en;
@@ -395,6 +401,8 @@ class kd_lane_model;
         after_gap = 1;
         switch_at = -1;
       end
+      // the receiver finds the flit boundary again in training, with the slip of that time
+      if (!have_last || now - last_fs > longint'(last_len)) slip_base = slip;
       start_flit(now, d);
     end
 
@@ -428,6 +436,12 @@ class kd_lane_model;
     int src;
     int dly;
     now = tb_cycle;
+    if (slip != slip_seen) begin
+      slip_seen = slip;
+      slip_at   = now;
+      foreach (inflight[i]) if (inflight[i].rx_last >= now) reread(inflight[i]);
+    end
+    while (inflight.size() > 0 && inflight[0].rx_last < now) void'(inflight.pop_front());
     for (int j = 0; j < 18; j++) begin
       src  = reversed ? 17 - j : j;
       dly  = phy_dly + slip + skew[src];
@@ -471,6 +485,7 @@ class kd_lane_model;
     cur.width = pred_width;
     cur.fec = pred_fec;
     cur.mode_sure = mode_sure;
+    cur.new_seq = -1;
     in_flit = 1;
     cyc = 0;
     have_last = 1;
@@ -488,8 +503,9 @@ class kd_lane_model;
         foreach (in_msg[c]) in_msg[c] = 0;
       end else is_new = (s == expect_new);
       if (is_new) begin
-        expect_new = (s + 1) % 1024;
-        replaying  = 0;
+        expect_new  = (s + 1) % 1024;
+        replaying   = 0;
+        cur.new_seq = s;
       end else begin
         new_run = !replaying || s != (last_payload_seq + 1) % 1024;
         if (new_run) begin
@@ -712,14 +728,18 @@ class kd_lane_model;
         tb_error($sformatf(
                  "%s: flit %0d (tx @%0d) passes CRC and parity in no mode", name, r.num, r.start));
       else tb_note($sformatf("%s: flit %0d cut after %0d cycles", name, r.num, r.ncyc));
+      // The sequence number of a cut flit is sent again, so its next copy counts as new
+      if (r.new_seq >= 0 && expect_new == (r.new_seq + 1) % 1024) expect_new = r.new_seq;
       // a cut flit may still have left an LL copy at the receiver
       flit_assemble(r.clean, r.clean_cyc, r.width);
+      slip_shift(r);
       flit_assemble(r.raw, r.raw_cyc, r.width);
       mode_sure = 0;
       if (ll_sb != null) ll_sb.on_flit(r);
       return;
     end
 
+    slip_shift(r);
     flit_assemble(r.raw, r.raw_cyc, r.width);
     r.raw.fec  = r.fec;
     r.rx_last  = r.start + longint'(r.width ? 7 : 3) + longint'(chan_delay());
@@ -729,15 +749,54 @@ class kd_lane_model;
     mode_sure  = 1;
     analyze(r);
     check_content(r);
+    inflight.push_back(r);
     if (ll_sb != null) ll_sb.on_flit(r);
   endfunction
 
+  // SLIP
+  // Words that the receiver reads after a slip, with the flit boundary it found before, come from
+  // one transmit cycle earlier per cycle of slip.
+  function bit slip_shift(kd_flit_rec r);
+    longint unsigned x;
+    int shift;
+    bit moved;
+    moved = 0;
+    shift = slip - slip_base;
+    if (shift <= 0) return 0;
+    for (int c = 0; c < r.ncyc; c++) begin
+      for (int src = 0; src < 18; src++) begin
+        x = r.start + longint'(c + phy_dly + slip_base + skew[src]);
+        if (x >= slip_at) begin
+          r.raw_cyc[c][src] = dl[(r.start+longint'(c)-longint'(shift))%1024][src];
+          moved = 1;
+        end
+      end
+    end
+    if (moved) r.misread = 1;
+    return moved;
+  endfunction
+
+  // A flit already sent when the slip began is read again as the receiver sees it
+  function void reread(kd_flit_rec r);
+    if (r.cut || !slip_shift(r)) return;
+    tally(r, -1);
+    flit_assemble(r.raw, r.raw_cyc, r.width);
+    r.raw.fec = r.fec;
+    find_errors(r);
+    tally(r, 1);
+  endfunction
+
   function void analyze(kd_flit_rec r);
+    find_errors(r);
+    tally(r, 1);
+  endfunction
+
+  function void find_errors(kd_flit_rec r);
     int tt;
-    int c;
-    int lane;
-    int rx;
     tt = fec_t(r.fec);
+    r.err_pos = {};
+    r.cw_err = '{0, 0};
+    r.beat0_touched = 0;
     for (int p = 0; p < FLIT_BYTES; p++) begin
       if (r.clean.b[p] != r.raw.b[p]) begin
         r.err_pos.push_back(p);
@@ -748,18 +807,25 @@ class kd_lane_model;
     r.sym_errors  = r.err_pos.size();
     r.max_cw_err  = (r.cw_err[0] > r.cw_err[1]) ? r.cw_err[0] : r.cw_err[1];
     r.correctable = (tt == 0) ? (r.sym_errors == 0) : (r.max_cw_err <= tt);
-    n_flits++;
+  endfunction
+
+  // Statistics of one flit, added with step 1 and taken back with -1
+  function void tally(kd_flit_rec r, int step);
+    int c;
+    int lane;
+    int rx;
+    n_flits += step;
     if (!r.correctable) begin
-      n_fail++;
-      if (tt > 0) n_uncorr++;
+      n_fail += step;
+      if (fec_t(r.fec) > 0) n_uncorr += step;
     end else if (r.sym_errors > 0) begin
-      n_corrected_flits++;
-      sym_corrected += r.sym_errors;
+      n_corrected_flits += step;
+      sym_corrected += longint'(step * r.sym_errors);
       foreach (r.err_pos[k]) begin
         flit_byte_place(r.err_pos[k], r.width, c, lane);
         rx = reversed ? 17 - lane : lane;
-        lane_corrected[rx]++;
-        r.rx_lane_err[rx]++;
+        lane_corrected[rx] += longint'(step);
+        r.rx_lane_err[rx] += step;
       end
     end
   endfunction
