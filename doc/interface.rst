@@ -444,10 +444,15 @@ An LL message is accepted by one handshake on ``i_ll_valid``/``o_ll_ready``. The
 most one message is accepted per flit slot and none waits more than one slot. LL messages have no credit and
 are never replayed.
 
-At the receiver the message leaves as a speculative copy before FEC or CRC are done whenever the raw
-header has type idle or payload and its LL bit set, with the tag and length from the raw descriptor and a 4-bit receive index that counts every emitted copy. Every speculative
-copy gets exactly one verdict, keyed by its index and its tag as emitted. Verdicts may come out of the order
-of the copies.
+At the receiver the message leaves as a speculative copy before FEC or CRC are done. A raw beat 0
+qualifies for a copy when its header has type idle or payload and the LL bit set, and its descriptor has
+bits [31:14] zero and a length of 1 to 56. The copy carries the tag, length and bytes of the raw beat and a
+4-bit receive index that counts every emitted copy. Every speculative copy gets exactly one verdict, keyed
+by its index and its tag as emitted. Verdicts may come out of the order of the copies, and speculative
+copies leave in the order of their flits.
+
+A verdict commits only when the flit of the copy passes its CRC and no correction touched bytes 0 to 63.
+Every other verdict is a poison with a reason.
 
 .. list-table:: LL verdicts
    :header-rows: 1
@@ -470,14 +475,46 @@ of the copies.
    * - the raw LL bit was set by an error (corrected header has no LL)
      - poison, reason 1 (CRC passes) or 2
      - nothing
-   * - the corrected header shows LL but the raw one did not qualify for a copy (LL bit clear, or type
-       control or reserved)
+   * - the corrected header shows LL but the raw beat 0 did not qualify for a copy (LL bit clear, type
+       control or reserved, or a descriptor with reserved bits set or a length of 0 or above 56)
      - one poison (reason 1) with a new index, and no speculative copy
      - the corrected copy with that index, ``o_llo_final`` set
 
 A flit is cut when a retrain or link-down aborts the link before its last beat is at the receive pins. A
 last beat that arrives in the cycle of the abort completes its flit, and the copy of that flit gets its
 verdict from the checks like any other.
+
+A message in a flit that fails its checks and whose raw beat 0 did not qualify gets no copy and no verdict.
+It is lost, and the receiver does not know it was sent.
+
+Copies across a slip
+~~~~~~~~~~~~~~~~~~~~
+
+When the lanes slip against the flit boundary (see flit alignment in ``link.rst``), the receiver keeps the
+old boundary and reads every flit from the wrong words until the retrain finds the boundary again. It cannot
+tell such a flit from a corrupted one, so the rules above apply unchanged:
+
+- A flit is read across a slip when any of its words is read after the slip with the old boundary. This
+  covers the flit in which the slip happens and every later flit up to the retrain.
+- Its raw beat 0 may qualify for a copy. The copy then carries whatever tag, length and bytes the raw words
+  hold, which may be those of no message that was sent, and it takes the next receive index.
+- The copy never commits. The words of a flit read across a slip do not form the flit that was sent, so the
+  CRC fails after any correction and the verdict is a poison with reason 2, or reason 3 when the retrain
+  cuts the flit. A commit would need an undetected CRC error.
+- A message sent in a flit read across a slip gets no copy of its own. When the slip happens after beat 0,
+  the copy of that flit holds the message but is still poisoned, because its later beats were misread.
+- The rules do not depend on how long the alignment loss takes to detect. With FEC off the receiver reads
+  misaligned flits until the replay limit requests a retrain, and every copy made in that time is poisoned.
+- Receive indices keep counting through the slip and the retrain, and verdicts owed for copies of flits
+  that arrived whole before the retrain are given as the decoder drains.
+
+Reset
+~~~~~
+
+A reset of an adapter ends every copy on its own LL output. Verdicts still owed for copies emitted before
+the reset are not given, because the logic that waits for them is reset with the adapter. The first copy
+after the reset has receive index 0. For the peer the reset is a peer restart, and the link-down rules
+below apply to its own LL output.
 
 Final copies need no verdict. Speculative copies have priority on the output, and a final copy waits for a
 free pair of cycles. The latency limits are the specification's: at most 14 cycles from the input

@@ -59,10 +59,12 @@ class kd_ll_sb;
   string name;
   int chan_delay;
   kd_ll_msg sent_q[$];
+  kd_ll_exp arriving[$];  // flits still on their way to the receiver
   kd_ll_exp exp_spec[$];
   kd_ll_exp exp_hidden[$];
   kd_ll_exp outstanding[int];
   kd_ll_exp pend_final[int];
+  kd_ll_obs stray[int];  // copies that match no flit, by index, until their verdict
   kd_ll_obs obs_spec[$];
   kd_ll_obs obs_final[$];
   kd_ll_obs obs_verdict[$];
@@ -88,6 +90,9 @@ class kd_ll_sb;
   int unsigned n_committed;
   int unsigned n_missing_optional;
   int unsigned n_pad_bad;
+  int unsigned n_stray;
+  int unsigned n_verdicts_stray;
+  int unsigned n_misread;
 
   function new(string name);
     this.name = name;
@@ -106,9 +111,12 @@ class kd_ll_sb;
     n_sent++;
   endfunction
 
-  // The receiving adapter was reset: its copies and verdicts are gone
+  // The receiving adapter was reset: its copies end without a verdict, and flits on their way to it
+  // make none
   function void receiver_reset();
     disrupt();
+    arriving = {};
+    stray.delete();
     exp_spec   = {};
     exp_hidden = {};
     outstanding.delete();
@@ -120,6 +128,7 @@ class kd_ll_sb;
 
   function void disrupt();
     foreach (sent_q[i]) sent_q[i].disrupted = 1;
+    foreach (arriving[i]) arriving[i].optional = 1;
     foreach (exp_spec[i]) exp_spec[i].optional = 1;
     foreach (exp_hidden[i]) exp_hidden[i].optional = 1;
     foreach (outstanding[i]) outstanding[i].optional = 1;
@@ -131,11 +140,8 @@ class kd_ll_sb;
     kd_ll_exp e;
     kd_ll_msg m;
     bit clean_ll;
-    bit raw_ll;
     bit [31:0] desc;
     clean_ll = r.clean.ll();
-    // a copy leaves only for a raw header of type idle or payload with the LL bit set
-    raw_ll = r.raw.ll() && (r.raw.ftype() == FT_IDLE || r.raw.ftype() == FT_PAYLOAD);
     m = null;
 
     // placement: the next accepted message, exactly once
@@ -190,18 +196,40 @@ class kd_ll_sb;
       end
     end
 
+    // The expectation is made once the receiver has read the whole flit, because a slip in the
+    // meantime changes what it reads
+    e           = new();
+    e.rec       = r;
+    e.msg       = m;
+    e.optional  = disrupt_mode || r.cut;
+    e.loose     = loose_mode;
+    e.t_created = tb_cycle;
+    arriving.push_back(e);
+  endfunction
+
+  function void admit(kd_ll_exp e);
+    kd_flit_rec r;
+    bit clean_ll;
+    bit raw_ll;
+    r = e.rec;
+    clean_ll = r.clean.ll();
+    // a copy leaves only for a raw header of type idle or payload with the LL bit set, and a raw
+    // descriptor with its reserved bits zero and a length of 1 to 56
+    raw_ll = r.raw.ll() && (r.raw.ftype() == FT_IDLE || r.raw.ftype() == FT_PAYLOAD) &&
+        desc_ok(r.raw.word(1));
     if (!raw_ll && !clean_ll) return;
-    e = new();
-    e.rec = r;
-    e.msg = m;
-    e.raw_ll = raw_ll;
+    e.raw_ll  = raw_ll;
     e.true_ll = clean_ll;
     e.raw_tag = r.raw.b[4];
     e.raw_len = int'(r.raw.b[5] & 8'h3F);
     for (int k = 0; k < 56; k++) e.raw_data[k] = r.raw.b[8+k];
-    e.optional  = disrupt_mode || r.cut;
-    e.loose     = loose_mode;
-    e.t_created = tb_cycle;
+    e.optional = e.optional || disrupt_mode;
+    e.loose = e.loose || loose_mode;
+    // The lane model reads a slipped flit exactly as the receiver does, so its checks stay strict
+    if (r.misread) begin
+      e.loose = 0;
+      n_misread++;
+    end
     if (!r.correctable) e.outcome = LLV_BAD;
     else if (r.beat0_touched) e.outcome = LLV_CORRECTED;
     else e.outcome = LLV_COMMIT;
@@ -215,6 +243,10 @@ class kd_ll_sb;
     end else begin
       n_lost_hidden++;
     end
+  endfunction
+
+  function bit desc_ok(bit [31:0] desc);
+    return desc[31:14] == 0 && desc[13:8] != 0 && int'(desc[13:8]) <= 56;
   endfunction
 
   function bit msg_in_flit(kd_ll_msg m, kd_flit f);
@@ -266,8 +298,10 @@ class kd_ll_sb;
   function void process();
     kd_ll_obs o;
     kd_ll_exp e;
-    bit ok;
-    int lat;
+    int k;
+
+    // flits the receiver has now read whole
+    while (arriving.size() > 0 && arriving[0].rec.rx_last <= tb_cycle) admit(arriving.pop_front());
 
     // speculative copies in flit order
     while (obs_spec.size() > 0) begin
@@ -283,71 +317,67 @@ class kd_ll_sb;
                      o.index
                      ));
           void'(obs_spec.pop_front());
+          add_stray(o);
           continue;
         end
         break;
       end
-      e = exp_spec[0];
-      if (copy_matches(e, o)) begin
-        void'(obs_spec.pop_front());
-        void'(exp_spec.pop_front());
-        if (outstanding.exists(o.index) || pend_final.exists(o.index))
-          tb_error($sformatf(
-                   "%s: index %0d reused while its earlier copy is unresolved", name, o.index));
-        e.index = o.index;
-        e.t_copy = o.t;
-        outstanding[o.index] = e;
-        if (e.msg != null) begin
-          lat = int'(o.t - e.msg.t_acc) - chan_delay;
-          h_lat.add(lat);
-          h_rx.add(int'(o.t - e.rec.start) - chan_delay);
-        end
-        continue;
-      end
-      if (e.optional) begin
-        void'(exp_spec.pop_front());
-        n_missing_optional++;
-        continue;
-      end
-      // resynchronise on a later flit so that one missing copy is reported once
-      begin
-        int k;
-        k = -1;
-        for (int j = 1; j < exp_spec.size() && j < 4; j++)
+
+      // The copy may skip a few expected copies, and any number that may be missing
+      k = -1;
+      for (int j = 0; j < exp_spec.size(); j++) begin
         if (copy_matches(exp_spec[j], o)) begin
           k = j;
           break;
         end
-        if (k > 0) begin
-          for (int j = 0; j < k; j++) begin
-            e = exp_spec.pop_front();
-            if (e.optional) n_missing_optional++;
-            else begin
-              tb_error($sformatf("%s: no speculative copy for %s", name, exp_str(e)));
-              // the receiver may still treat it as a message only the corrected header shows
-              if (e.rec.correctable && e.true_ll) begin
-                int pos;
-                e.optional = 1;
-                pos = exp_hidden.size();
-                while (pos > 0 && exp_hidden[pos-1].rec.num > e.rec.num) pos--;
-                exp_hidden.insert(pos, e);
-              end
-            end
+        if (j >= 3 && !exp_spec[j].optional) break;
+      end
+
+      if (k < 0) begin
+        if (!disrupt_mode && !exp_spec[0].optional)
+          tb_error($sformatf(
+                   "%s: speculative copy tag %0d len %0d index %0d, expected %s",
+                   name,
+                   o.tag,
+                   o.len,
+                   o.index,
+                   exp_str(
+                       exp_spec[0]
+                   )
+                   ));
+        void'(obs_spec.pop_front());
+        add_stray(o);
+        continue;
+      end
+
+      for (int j = 0; j < k; j++) begin
+        e = exp_spec.pop_front();
+        if (e.optional) n_missing_optional++;
+        else begin
+          tb_error($sformatf("%s: no speculative copy for %s", name, exp_str(e)));
+          // the receiver may still treat it as a message only the corrected header shows
+          if (e.rec.correctable && e.true_ll) begin
+            int pos;
+            e.optional = 1;
+            pos = exp_hidden.size();
+            while (pos > 0 && exp_hidden[pos-1].rec.num > e.rec.num) pos--;
+            exp_hidden.insert(pos, e);
           end
-          continue;
         end
       end
-      tb_error($sformatf(
-               "%s: speculative copy tag %0d len %0d index %0d, expected %s",
-               name,
-               o.tag,
-               o.len,
-               o.index,
-               exp_str(
-                   e
-               )
-               ));
+
+      e = exp_spec.pop_front();
       void'(obs_spec.pop_front());
+      if (outstanding.exists(o.index) || pend_final.exists(o.index))
+        tb_error($sformatf(
+                 "%s: index %0d reused while its earlier copy is unresolved", name, o.index));
+      e.index = o.index;
+      e.t_copy = o.t;
+      outstanding[o.index] = e;
+      if (e.msg != null && !e.rec.misread) begin
+        h_lat.add(int'(o.t - e.msg.t_acc) - chan_delay);
+        h_rx.add(int'(o.t - e.rec.start) - chan_delay);
+      end
     end
 
     // expected copies that never came
@@ -357,10 +387,10 @@ class kd_ll_sb;
       else tb_error($sformatf("%s: no speculative copy for %s", name, exp_str(e)));
     end
 
-    // verdicts, in any order
+    // verdicts, in any order, each after its copy
     for (int i = 0; i < obs_verdict.size(); i++) begin
       o = obs_verdict[i];
-      if (outstanding.exists(o.index)) begin
+      if (outstanding.exists(o.index) && outstanding[o.index].t_copy < o.t) begin
         e = outstanding[o.index];
         outstanding.delete(o.index);
         if (o.tag != e.raw_tag)
@@ -376,8 +406,33 @@ class kd_ll_sb;
         i--;
         continue;
       end
+      // A copy that matches no flit sent is never committed
+      if (stray.exists(o.index) && stray[o.index].t < o.t) begin
+        if (o.commit || o.reason == LLV_COMMIT)
+          tb_error($sformatf(
+                   "%s: commit for index %0d tag %0d, a copy that matches no flit sent",
+                   name,
+                   o.index,
+                   o.tag
+                   ));
+        if (o.tag != stray[o.index].tag)
+          tb_error($sformatf(
+                   "%s: verdict index %0d tag %0d, copy was emitted with tag %0d",
+                   name,
+                   o.index,
+                   o.tag,
+                   stray[o.index].tag
+                   ));
+        n_verdicts_stray++;
+        stray.delete(o.index);
+        obs_verdict.delete(i);
+        i--;
+        continue;
+      end
       if (exp_hidden.size() > 0 && !o.commit && o.reason == LLV_CORRECTED &&
-          exp_hidden[0].rec.rx_last <= o.t) begin
+          exp_hidden[0].rec.rx_last <= o.t && !copy_waiting(
+              o
+          )) begin
         e = exp_hidden.pop_front();
         e.index = o.index;
         if (pend_final.exists(o.index))
@@ -452,6 +507,21 @@ class kd_ll_sb;
     end
   endfunction
 
+  // A copy that no expected flit accounts for keeps its index until its verdict
+  function void add_stray(kd_ll_obs o);
+    tb_note(
+        $sformatf(
+        "%s: copy tag %0d len %0d index %0d @%0d matches no flit", name, o.tag, o.len, o.index, o.t
+        ));
+    n_stray++;
+    stray[o.index] = o;
+  endfunction
+
+  function bit copy_waiting(kd_ll_obs v);
+    foreach (obs_spec[i]) if (obs_spec[i].index == v.index && obs_spec[i].t < v.t) return 1;
+    return 0;
+  endfunction
+
   function bit final_data_ok(kd_ll_msg m, kd_ll_obs o);
     for (int k = 0; k < m.len; k++) if (o.data[k] != m.data[k]) return 0;
     return 1;
@@ -498,6 +568,7 @@ class kd_ll_sb;
   endfunction
 
   function bit idle();
+    foreach (arriving[i]) if (arriving[i].rec.clean.ll() || arriving[i].rec.raw.ll()) return 0;
     return exp_spec.size() == 0 && exp_hidden.size() == 0 && outstanding.size() == 0 &&
         pend_final.size() == 0 && obs_spec.size() == 0 && obs_final.size() == 0 &&
         obs_verdict.size() == 0;
@@ -535,6 +606,9 @@ class kd_ll_sb;
         "%s: %0d accepted, %0d placed, %0d copies out, verdicts commit %0d corrected %0d bad %0d aborted %0d, %0d final copies, %0d delivered, %0d hidden, %0d spurious, %0d lost in uncorrectable headers, %0d flushed",
         name, n_sent, n_placed, n_copies, n_verdicts[0], n_verdicts[1], n_verdicts[2],
         n_verdicts[3], n_final, n_committed, n_hidden, n_spurious, n_lost_hidden, n_flushed);
+    $display(
+        "%s: %0d LL flits read across a slip, %0d copies matching no flit (%0d with a verdict)",
+        name, n_misread, n_stray, n_verdicts_stray);
   endfunction
 endclass
 
@@ -698,9 +772,11 @@ class kd_ll_monitor;
   function void observe();
     kd_ll_obs o;
     bit [255:0] d;
+    // A reset of this adapter ends every copy it emitted, and no verdict follows for them
     if (!vif.rst_n) begin
       open = null;
       foreach (key_state[i]) key_state[i] = KEY_FREE;
+      sb.receiver_reset();
       return;
     end
     key_age();

@@ -116,12 +116,13 @@ module kd_ll_port
   end
 
   // ===================== TAP =====================
-  // The tap reads only the type, the LL bit, the tag and the length.
+  // The tap reads only the type and the LL bit of the header, and the descriptor.
   // verilator lint_off UNUSEDSIGNAL
   kd_hdr_t raw_hdr;
-  kd_ll_desc_t raw_desc;
   // verilator lint_on UNUSEDSIGNAL
+  kd_ll_desc_t raw_desc;
   logic beat0;
+  logic desc_ok;
   logic tap;
   logic last_beat;
   logic cut;
@@ -135,7 +136,12 @@ module kd_ll_port
   assign raw_hdr = i_raw_beat[31:0];
   assign raw_desc = i_raw_beat[DESC_LSB+:32];
   assign beat0 = i_rx_en && i_raw_valid && (i_raw_idx == '0) && !i_abort;
-  assign tap = beat0 && raw_hdr.ll && ((raw_hdr.ftype == FT_IDLE) || (raw_hdr.ftype == FT_PAYLOAD));
+  // A copy leaves only with a descriptor that a transmitter can send. A misaligned or corrupted
+  // beat 0 then rarely makes a copy, and every copy has a length of 1 to 56.
+  assign desc_ok = (raw_desc.rsvd == '0) && (raw_desc.length != '0) &&
+      (raw_desc.length <= LL_LEN_W'(LL_BYTES));
+  assign tap = beat0 && raw_hdr.ll && ((raw_hdr.ftype == FT_IDLE) || (raw_hdr.ftype == FT_PAYLOAD))
+               && desc_ok;
   assign last_beat = i_raw_valid && (i_raw_idx == LAST_BEAT);
   // An abort in the cycle of the last beat leaves the flit whole.
   assign cut = i_abort && flit_open_r && !last_beat;
@@ -401,6 +407,9 @@ module kd_ll_port
   a_tap_after_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    tap |-> (spec_state_r == SPEC_IDLE) && !flit_open_r);
+  a_copy_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_llo_valid |-> (o_llo_len != '0) && (o_llo_len <= LL_LEN_W'(LL_BYTES)));
   a_index_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tap |-> !pending_r[index_r]);
   a_hidden_index_free :
