@@ -508,6 +508,11 @@ tell such a flit from a corrupted one, so the rules above apply unchanged:
 - Receive indices keep counting through the slip and the retrain, and verdicts owed for copies of flits
   that arrived whole before the retrain are given as the decoder drains.
 
+These rules cover a slip by any number of cycles that is not a whole number of flit slots (4 cycles at x16,
+8 at x8). A slip by whole flit slots keeps the boundary, so the receiver reads an earlier flit again, or
+skips one, and the flits pass their CRC. A payload flit read again is dropped as a duplicate, but the copy
+of an LL message read again commits a second time. ``known_issues.rst`` lists this.
+
 Reset
 ~~~~~
 

@@ -732,14 +732,15 @@ class kd_lane_model;
       if (r.new_seq >= 0 && expect_new == (r.new_seq + 1) % 1024) expect_new = r.new_seq;
       // a cut flit may still have left an LL copy at the receiver
       flit_assemble(r.clean, r.clean_cyc, r.width);
-      slip_shift(r);
+      void'(slip_shift(r));
       flit_assemble(r.raw, r.raw_cyc, r.width);
+      r.rx_last = r.start + longint'(r.ncyc) - 1 + longint'(chan_delay());
       mode_sure = 0;
       if (ll_sb != null) ll_sb.on_flit(r);
       return;
     end
 
-    slip_shift(r);
+    void'(slip_shift(r));
     flit_assemble(r.raw, r.raw_cyc, r.width);
     r.raw.fec  = r.fec;
     r.rx_last  = r.start + longint'(r.width ? 7 : 3) + longint'(chan_delay());
