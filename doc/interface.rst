@@ -487,6 +487,14 @@ verdict from the checks like any other.
 A message in a flit that fails its checks and whose raw beat 0 did not qualify gets no copy and no verdict.
 It is lost, and the receiver does not know it was sent.
 
+Final copies need no verdict. Speculative copies have priority on the output, and a final copy waits for a
+free pair of cycles. The latency limits are the specification's: at most 14 cycles from the input
+handshake to the peer's first output beat at x16, channel delay excluded, and a verdict at most 10 cycles
+after the flit's last beat at the receive pins when each codeword has at most two symbol errors, and at
+most 40 cycles for any correctable pattern. A beat is at the receive pins in the cycle in which its last
+lane word arrives, so lane skew counts as channel delay. The channel delay of an LL message is the time from
+its beat 0 leaving the sender's pins to that beat being at the receiver's pins.
+
 Copies across a slip
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -501,17 +509,23 @@ tell such a flit from a corrupted one, so the rules above apply unchanged:
 - The copy never commits. The words of a flit read across a slip do not form the flit that was sent, so the
   CRC fails after any correction and the verdict is a poison with reason 2, or reason 3 when the retrain
   cuts the flit. A commit would need an undetected CRC error.
-- A message sent in a flit read across a slip gets no copy of its own. When the slip happens after beat 0,
-  the copy of that flit holds the message but is still poisoned, because its later beats were misread.
+- A message sent in a flit read across a slip gets no committed copy. When the slip happens after beat 0
+  of its flit has been read, the copy holds the message but is poisoned, because the later beats were
+  misread. Otherwise the message gets no copy at all.
 - The rules do not depend on how long the alignment loss takes to detect. With FEC off the receiver reads
   misaligned flits until the replay limit requests a retrain, and every copy made in that time is poisoned.
 - Receive indices keep counting through the slip and the retrain, and verdicts owed for copies of flits
   that arrived whole before the retrain are given as the decoder drains.
 
-These rules cover a slip by any number of cycles that is not a whole number of flit slots (4 cycles at x16,
-8 at x8). A slip by whole flit slots keeps the boundary, so the receiver reads an earlier flit again, or
-skips one, and the flits pass their CRC. A payload flit read again is dropped as a duplicate, but the copy
-of an LL message read again commits a second time. ``known_issues.rst`` lists this.
+These rules cover a slip by a number of cycles that is not a whole number of flit slots (4 cycles at x16,
+8 at x8). A slip by whole flit slots keeps the boundary, and from the slot after the slip on the receiver
+reads whole flits again, one slot late:
+
+- When the slip falls inside a flit, that flit fails and is then read a second time whole, so its message
+  can get a poisoned copy and after it a committed one.
+- When the slip falls exactly between two flits, the flit before it is read twice whole. A payload flit
+  read twice is dropped as a duplicate, but its LL message commits twice, which breaks the rule of one
+  verdict per message. ``known_issues.rst`` lists this.
 
 Reset
 ~~~~~
@@ -520,14 +534,6 @@ A reset of an adapter ends every copy on its own LL output. Verdicts still owed 
 the reset are not given, because the logic that waits for them is reset with the adapter. The first copy
 after the reset has receive index 0. For the peer the reset is a peer restart, and the link-down rules
 below apply to its own LL output.
-
-Final copies need no verdict. Speculative copies have priority on the output, and a final copy waits for a
-free pair of cycles. The latency limits are the specification's: at most 14 cycles from the input
-handshake to the peer's first output beat at x16, channel delay excluded, and a verdict at most 10 cycles
-after the flit's last beat at the receive pins when each codeword has at most two symbol errors, and at
-most 40 cycles for any correctable pattern. A beat is at the receive pins in the cycle in which its last
-lane word arrives, so lane skew counts as channel delay. The channel delay of an LL message is the time from
-its beat 0 leaving the sender's pins to that beat being at the receiver's pins.
 
 AXI4
 ----
