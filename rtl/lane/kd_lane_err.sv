@@ -17,6 +17,7 @@ module kd_lane_err
     input  logic                                        i_dec_uncorrectable,
     input  kd_err_t    [   MAX_ERRS-1:0]                i_dec_errs,
     input  logic       [FLIT_HIST_W-1:0]                i_dec_flit_num,
+    input  logic                                        i_crc_fail,
     // results
     output logic       [  PHY_LANES-1:0][SYM_CNT_W-1:0] o_lane_syms,
     output logic                                        o_align_lost
@@ -119,30 +120,76 @@ module kd_lane_err
     end
   end
 
-  // ALIGNMENT LOSS
-  logic [LOSS_W-1:0] loss_r;
+  // FLIT VERDICT
+  // The link layer reports a failed CRC a fixed CRC_DELAY cycles after the
+  // decoder status of the flit, so statuses are delayed to meet it.
+  logic [CRC_DELAY-1:0] wait_clean_r;
+  logic [CRC_DELAY-1:0] wait_uncorr_r;
+  logic verdict_valid;
+  logic verdict_uncorr;
+  logic verdict_fail;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      loss_r       <= '0;
-      o_align_lost <= 1'b0;
+      wait_clean_r  <= '0;
+      wait_uncorr_r <= '0;
     end else begin
-      o_align_lost <= 1'b0;
+      wait_clean_r  <= {wait_clean_r[CRC_DELAY-2:0], 1'b0};
+      wait_uncorr_r <= {wait_uncorr_r[CRC_DELAY-2:0], 1'b0};
       if (i_dec_valid) begin
         if (!i_dec_uncorrectable) begin
-          loss_r <= '0;
-        end else if (32'(loss_r) == LOSS_FLITS - 1) begin
-          loss_r       <= '0;
-          o_align_lost <= 1'b1;
+          wait_clean_r[0] <= 1'b1;
         end else begin
-          loss_r <= loss_r + 1'b1;
+          wait_uncorr_r[0] <= 1'b1;
         end
+      end
+    end
+  end
+
+  assign verdict_valid  = wait_clean_r[CRC_DELAY-1] || wait_uncorr_r[CRC_DELAY-1];
+  assign verdict_uncorr = wait_uncorr_r[CRC_DELAY-1];
+  assign verdict_fail   = verdict_uncorr || i_crc_fail;
+
+  // ALIGNMENT LOSS
+  // A misaligned flit is nearly always uncorrectable with FEC on, so a short run of those ends the
+  // alignment. With FEC off only the CRC can tell, and a long error burst looks the same, so the
+  // run of failed flits is made long enough for the replay timeout to recover such a burst first.
+  localparam int unsigned FAIL_W = $clog2(LOSS_FAIL_FLITS + 1);
+
+  logic [LOSS_W-1:0] uncorr_run_r;
+  logic [FAIL_W-1:0] fail_run_r;
+  logic uncorr_lost;
+  logic fail_lost;
+
+  assign uncorr_lost = verdict_valid && verdict_uncorr && (32'(uncorr_run_r) == LOSS_FLITS - 1);
+  assign fail_lost   = verdict_valid && verdict_fail && (32'(fail_run_r) == LOSS_FAIL_FLITS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      uncorr_run_r <= '0;
+      fail_run_r   <= '0;
+      o_align_lost <= 1'b0;
+    end else begin
+      o_align_lost <= uncorr_lost || fail_lost;
+      if (uncorr_lost || fail_lost) begin
+        uncorr_run_r <= '0;
+        fail_run_r   <= '0;
+      end else if (verdict_valid) begin
+        uncorr_run_r <= verdict_uncorr ? uncorr_run_r + 1'b1 : '0;
+        fail_run_r   <= verdict_fail ? fail_run_r + 1'b1 : '0;
       end
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // a CRC result belongs to a flit that the decoder could correct
+  a_crc_after_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_crc_fail |-> wait_clean_r[CRC_DELAY-1]);
+  a_runs_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      32'(uncorr_run_r) <= 32'(fail_run_r) && 32'(uncorr_run_r) < LOSS_FLITS);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(o_lane_syms[0]) <= MAX_ERRS && 32'(o_lane_syms[PHY_LANES-1]) <= MAX_ERRS);

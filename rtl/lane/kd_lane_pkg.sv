@@ -13,7 +13,8 @@ package kd_lane_pkg;
   localparam int unsigned SKEW_W = 3;
   localparam int unsigned SYM_CNT_W = 5;  // corrected symbols per lane and flit, 0 to 16
   localparam int unsigned FLIT_HIST_W = 4;  // flits a decoder status may lag its flit, log2
-  localparam int unsigned LOSS_FLITS = 8;  // failed flits in a row that end the alignment
+  localparam int unsigned LOSS_FLITS = 8;  // uncorrectable flits in a row that end the alignment
+  localparam int unsigned LOSS_FAIL_FLITS = 256;  // flits in a row failing either way, the same
   localparam int unsigned CRC_DELAY = 3;  // decoder status to the link layer's CRC failure
 
   typedef logic [PHY_LANES-1:0] kd_lane_mask_t;

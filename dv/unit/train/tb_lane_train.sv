@@ -297,7 +297,8 @@ module tb_lane_train;
               worst_latency_x8 = latency;
           end
           last_flit_num <= rx_flit_num[s];
-          if (rx_beat[s][63:56] == CTRL_MARK) begin
+          // a misaligned flit fails its CRC, so the slip tests take no switch from one
+          if (rx_beat[s][63:56] == CTRL_MARK && !ignore_data) begin
             rx_sw_valid[s]    <= 1'b1;
             rx_sw_mode[s]     <= kd_mode_t'(rx_beat[s][50:48]);
             rx_sw_flit_num[s] <= rx_flit_num[s] + rx_beat[s][47:40];
@@ -395,6 +396,7 @@ module tb_lane_train;
         .i_dec_uncorrectable(st_uncorr),
         .i_dec_errs         (st_errs),
         .i_dec_flit_num     (st_num[FLIT_HIST_W-1:0]),
+        .i_crc_fail         (crc_pipe[CRC_DELAY-1]),
         .o_lane_syms        (lane_syms),
         .i_txc              (txc),
         .i_tx_map           (tx_map),
@@ -571,13 +573,16 @@ module tb_lane_train;
   // Move the flit boundary of direction d by one cycle and time the retrain of the receiver
   task automatic slip_and_retrain(int d);
     longint start;
+    int flits;
     int limit;
-    limit = LOSS_FLITS * ((rx_mode[1-d].width == WIDTH_X8) ? 8 : 4) + 16;
+    // FEC off sees only CRC failures, which end the alignment after a longer run
+    flits = (rx_mode[1-d].fec == FEC_OFF) ? LOSS_FAIL_FLITS : LOSS_FLITS;
+    limit = flits * ((rx_mode[1-d].width == WIDTH_X8) ? 8 : 4) + 16;
     ignore_data = 1'b1;
     @(posedge clk);
     slip[d] = 1;
     start   = cycle;
-    while (!evt_retrain[1-d] && cycle - start < 2000) @(posedge clk);
+    while (!evt_retrain[1-d] && cycle - start < limit + 2000) @(posedge clk);
     if (!evt_retrain[1-d]) begin
       $display("side %0d: no retrain after the flit boundary moved", 1 - d);
       errors++;
