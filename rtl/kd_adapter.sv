@@ -673,6 +673,7 @@ module kd_adapter
       .i_dec_uncorrectable(dec_status.uncorrectable),
       .i_dec_errs         (dec_status.errs),
       .i_dec_flit_num     (dec_status.flit_num[FLIT_HIST_W-1:0]),
+      .i_crc_fail         (evt_crc_fail),
       .o_lane_syms        (lane_syms),
       .i_txc              (txc),
       .i_tx_map           (tx_map),
