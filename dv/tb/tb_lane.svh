@@ -15,6 +15,8 @@ class kd_flit_rec;
   kd_flit raw;
   bit cut;
   bit replay;
+  bit first_whole;  // payload whose content has not yet crossed whole
+  int seq;
   bit targeted;
   // errors as the receiver sees them
   int err_pos[$];
@@ -187,6 +189,7 @@ class kd_lane_model;
   int last_payload_seq;
   bit replaying;
   bit after_gap;
+  int cut_seq;  // new payload flit cut by an abort, whose content arrives with its resend
 
   // CURRENT FLIT
   kd_flit_rec cur;
@@ -267,6 +270,7 @@ class kd_lane_model;
     switch_at = -1;
     nak_bound = 128;
     expect_new = -1;
+    cut_seq = -1;
     last_payload_seq = -1;
     after_gap = 1;
     for (int i = 0; i < 1024; i++) begin
@@ -484,7 +488,8 @@ class kd_lane_model;
     if (int'(hdr[1:0]) == FT_PAYLOAD) begin
       s = int'(hdr[12:3]);
       if (expect_new < 0 || (after_gap && s == 0)) begin
-        is_new = 1;
+        is_new  = 1;
+        cut_seq = -1;
         foreach (in_msg[c]) in_msg[c] = 0;
       end else is_new = (s == expect_new);
       if (is_new) begin
@@ -503,6 +508,9 @@ class kd_lane_model;
         n_replay_flits++;
       end
       cur.replay = !is_new;
+      cur.seq = s;
+      cur.first_whole = is_new || s == cut_seq;
+      if (s == cut_seq) cut_seq = -1;
       last_payload_seq = s;
       after_gap = 0;
       if (gap_track && last_payload_t != 0 && int'(now - last_payload_t) > max_payload_gap) begin
@@ -708,6 +716,7 @@ class kd_lane_model;
     if (!found) begin
       r.cut = 1;
       n_cut++;
+      if (r.first_whole) cut_seq = r.seq;
       if (tx_vif.link_up && r.ncyc >= 8)
         tb_error($sformatf(
                  "%s: flit %0d (tx @%0d) passes CRC and parity in no mode", name, r.num, r.start));
@@ -894,7 +903,7 @@ class kd_lane_model;
     end
 
     // receive-buffer lines written per class by one new payload flit
-    if (ftype == FT_PAYLOAD && !r.replay) begin
+    if (ftype == FT_PAYLOAD && r.first_whole) begin
       foreach (lines[c]) lines[c] = 0;
       foreach (segs[i]) begin
         if (segs[i].kind < 8) continue;
