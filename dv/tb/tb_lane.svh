@@ -309,7 +309,10 @@ class kd_lane_model;
 
   // NAK CHECK
   // A valid NAK restarts the replay from the flit after its ack. An ack arriving before that replay
-  // moves its start, and one that covers the newest flit leaves nothing to replay.
+  // moves its start, and one that covers the newest flit leaves nothing to replay. The transmitter
+  // acts on a header only after its decoder and CRC, so it may start the replay before it has seen
+  // the acks that followed the NAK. Any start from the flit after the NAK's ack up to the flit after
+  // the latest ack answers the NAK.
   function int newest_sent();
     return (expect_new < 0) ? 1023 : (expect_new + 1023) % 1024;
   endfunction
@@ -365,6 +368,8 @@ class kd_lane_model;
     newest = newest_sent();
     for (int k = 0; k < nak_q.size(); k++) begin
       if (s == (nak_q[k].from + 1) % 1024 ||
+          (new_run && ((s - nak_q[k].named - 1) % 1024 + 1024) % 1024 <=
+           ((nak_q[k].from - nak_q[k].named) % 1024 + 1024) % 1024) ||
           (new_run && ((s - nak_q[k].from) % 1024 + 1024) % 1024 <=
            ((newest - nak_q[k].from) % 1024 + 1024) % 1024)) begin
         nak_q.delete(k);
