@@ -36,7 +36,11 @@ class kd_tests;
       "axi_single_beat": axi_single_beat();
       "align_lost_fec0": align_lost(0);
       "align_lost_fec16": align_lost(2);
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_replay(name, found);
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
@@ -1386,4 +1390,5 @@ class kd_tests;
       if (env.n_downs[i] != 0)
         tb_error($sformatf("%s took the link down instead of retraining", env.side_name[i]));
   endtask
+  `include "tb_tests_replay.svh"
 endclass
