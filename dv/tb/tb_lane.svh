@@ -15,6 +15,8 @@ class kd_flit_rec;
   kd_flit raw;
   bit cut;
   bit replay;
+  bit first_whole;  // payload whose content has not yet crossed whole
+  int seq;
   bit targeted;
   // errors as the receiver sees them
   int err_pos[$];
@@ -201,6 +203,7 @@ class kd_lane_model;
   int last_payload_seq;
   bit replaying;
   bit after_gap;
+  int cut_seq;  // new payload flit cut by an abort, whose content arrives with its resend
 
   // CURRENT FLIT
   kd_flit_rec cur;
@@ -282,6 +285,7 @@ class kd_lane_model;
     switch_at = -1;
     nak_bound = 128;
     expect_new = -1;
+    cut_seq = -1;
     last_payload_seq = -1;
     after_gap = 1;
     for (int i = 0; i < 1024; i++) begin
@@ -320,7 +324,10 @@ class kd_lane_model;
 
   // NAK CHECK
   // A valid NAK restarts the replay from the flit after its ack. An ack arriving before that replay
-  // moves its start, and one that covers the newest flit leaves nothing to replay.
+  // moves its start, and one that covers the newest flit leaves nothing to replay. The transmitter
+  // acts on a header only after its decoder and CRC, so it may start the replay before it has seen
+  // the acks that followed the NAK. Any start from the flit after the NAK's ack up to the flit after
+  // the latest ack answers the NAK.
   function int newest_sent();
     return (expect_new < 0) ? 1023 : (expect_new + 1023) % 1024;
   endfunction
@@ -376,6 +383,8 @@ class kd_lane_model;
     newest = newest_sent();
     for (int k = 0; k < nak_q.size(); k++) begin
       if (s == (nak_q[k].from + 1) % 1024 ||
+          (new_run && ((s - nak_q[k].named - 1) % 1024 + 1024) % 1024 <=
+           ((nak_q[k].from - nak_q[k].named) % 1024 + 1024) % 1024) ||
           (new_run && ((s - nak_q[k].from) % 1024 + 1024) % 1024 <=
            ((newest - nak_q[k].from) % 1024 + 1024) % 1024)) begin
         nak_q.delete(k);
@@ -517,7 +526,8 @@ class kd_lane_model;
     if (int'(hdr[1:0]) == FT_PAYLOAD) begin
       s = int'(hdr[12:3]);
       if (expect_new < 0 || (after_gap && s == 0)) begin
-        is_new = 1;
+        is_new  = 1;
+        cut_seq = -1;
         foreach (in_msg[c]) in_msg[c] = 0;
       end else is_new = (s == expect_new);
       if (is_new) begin
@@ -537,6 +547,9 @@ class kd_lane_model;
         n_replay_flits++;
       end
       cur.replay = !is_new;
+      cur.seq = s;
+      cur.first_whole = is_new || s == cut_seq;
+      if (s == cut_seq) cut_seq = -1;
       last_payload_seq = s;
       after_gap = 0;
       if (gap_track && last_payload_t != 0 && int'(now - last_payload_t) > max_payload_gap) begin
@@ -742,6 +755,7 @@ class kd_lane_model;
     if (!found) begin
       r.cut = 1;
       n_cut++;
+      if (r.first_whole) cut_seq = r.seq;
       if (tx_vif.link_up && r.ncyc >= 8)
         tb_error($sformatf(
                  "%s: flit %0d (tx @%0d) passes CRC and parity in no mode", name, r.num, r.start));
@@ -979,7 +993,7 @@ class kd_lane_model;
     end
 
     // receive-buffer lines written per class by one new payload flit
-    if (ftype == FT_PAYLOAD && !r.replay) begin
+    if (ftype == FT_PAYLOAD && r.first_whole) begin
       foreach (lines[c]) lines[c] = 0;
       foreach (segs[i]) begin
         if (segs[i].kind < 8) continue;

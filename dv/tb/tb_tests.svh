@@ -39,6 +39,7 @@ class kd_tests;
       default: begin
         bit found;
         run_signoff(name, found);
+        if (!found) run_replay(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1391,4 +1392,5 @@ class kd_tests;
         tb_error($sformatf("%s took the link down instead of retraining", env.side_name[i]));
   endtask
   `include "tb_tests_signoff.svh"
+  `include "tb_tests_replay.svh"
 endclass
