@@ -251,8 +251,8 @@ module kd_pack_beat
   // The turn moves to the next class with words on offer, so an idle class takes no flit of its own
   for (genvar c = 0; c < NC; c++) begin : g_waiting
     assign waiting[c] = offer_words[c] != 6'd0;
-    assign turn_after[c] = 3'(c) > st.turn;
   end
+  assign turn_after = ~((NC'(2) << st.turn) - NC'(1));
   assign turn_new = (waiting != '0) ? encode(pick(waiting, turn_after)) : st.turn + 3'd1;
 
   assign turn_pass = plan_on && i_first_bulk && have1 &&
