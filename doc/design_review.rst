@@ -187,11 +187,14 @@ covering test passes today is in ``known_issues.rst``.
      - Flit alignment is lost with FEC off. Only uncorrectable statuses counted, so the loss was found only
        through the replay limit.
      - medium
-     - Not fixed. A rule that counts flits failing their CRC after correction as well was built and taken
-       out, because long error bursts then retrain and the top-level tests saw broken message structure
-       after those retrains. FEC off still relies on the replay limit.
-     - ``lane_train_align_lost_off``, ``lane_train_align_lost_p16``, ``align_lost_fec0``,
-       ``align_lost_fec16`` (all listed as known failures)
+     - 256 flits in a row that are uncorrectable or fail their CRC after correction end the alignment, beside
+       the run of 8 uncorrectable flits, so the loss is found in every FEC mode within the bound of
+       ``link.rst``. The long run leaves shorter error bursts to the replay. The broken message structure
+       seen after retrains under an earlier 8-flit version of the rule came from the testbench, which did
+       not follow a payload flit cut by the abort into its resend.
+     - ``lane_train_align_lost_off``, ``lane_train_align_lost_p16``, ``retrain_replay``,
+       ``retrain_replay_p8``; ``align_lost_fec0`` and ``align_lost_fec16`` are listed as known failures for
+       their LL checks
    * - L4
      - A link-down in the middle of a message left its start sent and its rest queued. After link-up the
        rest would leave without its start.

@@ -50,18 +50,55 @@ slots from 0. Because flits follow each other without a gap while the link is up
 to be found again.
 
 A receiver that has lost the boundary (a slipped lane word, a missed mode switch, or a peer that stopped
-sending flits) sees only failing flits. The lane layer declares the alignment lost after 8 decoder statuses
-in a row that are uncorrectable, and the controller then retrains. With FEC on nearly every misaligned flit
-is uncorrectable, and the retrain starts at most 8 flit slots plus 44 cycles after the first cycle of the
-first failing flit at the receive pins, that is 76 cycles at x16 and 108 at x8. The 44 cycles are the LL
-verdict limit of 40 cycles after a flit's last beat, which bounds the decoder status as well, and the
-registers from the status to the retrain. With FEC off every status is clean, and so is the status of the
-all-zero flits of a peer in reset, because they form a valid codeword. A lost alignment then shows up as
-replays without progress, which end in a retrain requested by the link layer at the replay limit.
+sending flits) sees only failing flits. The lane layer judges every flit: it fails when the decoder finds
+it uncorrectable, or when its CRC fails after correction. The CRC result comes from the link receiver
+exactly 3 cycles after the flit's decoder status, and the lane layer delays the status to meet it. The
+alignment counts as lost after either of two runs:
 
-A rule that also counts flits whose CRC fails after correction was built and taken out again, because the
-tests that corrupt long runs of flits then retrain, and after those retrains the top-level testbench saw
-broken message structure from the transmitter. ``known_issues.rst`` lists it.
+- 8 flits in a row that the decoder finds uncorrectable;
+- 256 flits in a row that fail either way. A flit that passes ends both runs, and a flit that is corrected
+  or clean but fails its CRC ends only the first.
+
+With FEC on nearly every misaligned flit is uncorrectable, so the short run applies. With FEC off every
+status is clean and only the CRC can tell, and the same holds for the all-zero flits of a peer in reset,
+which form a valid codeword in every mode. A long error burst looks exactly like a lost boundary to the
+CRC, so the long run is made longer than the bursts that the replay recovers by itself (the
+``lost_ack_timeout`` test drops 250 flits in a row and must recover without a retrain).
+
+While the link is up a lost alignment starts a retrain in the cycle it is reported. Counted from the first
+cycle of the first failing flit at the receive pins, the retrain starts within these bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - bound
+     - x16
+     - x8
+   * - 8 uncorrectable flits
+     - 8 flit slots plus 44 cycles
+     - 76 cycles
+     - 108 cycles
+   * - 256 failed flits
+     - 256 flit slots plus 44 cycles
+     - 1,068 cycles
+     - 2,092 cycles
+
+The 44 cycles are the LL verdict limit of 40 cycles after a flit's last beat, which bounds the flit's
+decoder status and CRC result as well, and the registers from the result to the retrain. A random flit is
+taken for a good one with a probability near 2^-32, so a misaligned receiver cannot stay up. Random errors
+do not end the alignment in practice, because 8 uncorrectable flits in a row at a rate of one in 1,000
+have a probability near 10^-24.
+
+A retrain under a long burst is harmless. The link layer keeps its window through the retrain (see the
+retrain section), so every bulk message is still delivered exactly once and in order.
+
+The lane and training testbench moves the flit boundary of one direction by one cycle and times the retrain
+(``lane_train_align_lost_off`` with FEC off, ``lane_train_align_lost_p16`` with 16 parity). Its stand-in
+decoder gives each status one cycle after the flit's last beat, and each test allows the run length in
+flit slots plus 16 cycles. At x16 and seed 1 they measure 1,032 cycles (limit 1,040) and 40 cycles (limit
+48). At the top level ``align_lost_fec0`` and ``align_lost_fec16`` measure 1,033 and 57 cycles from the
+slip to the retrain.
 
 Training words
 --------------
@@ -230,6 +267,21 @@ repair without a spare, or a RETRAIN request from the peer. The controller pulse
 ``tx_en`` and ``rx_en``, sends RETRAIN with its switch state, and runs steps 2 to 8 of the bring-up
 without ``init``. ``link_down`` stays low, so link-layer state survives.
 
+The link layer sees a retrain as follows:
+
+- The transmitter keeps its sequence numbers, acks and stored flits. After the retrain it replays from the
+  oldest unacked flit, and new payload flits wait until that replay has sent the newest stored flit.
+- A payload flit that the abort cuts at the transmit pins has already taken its sequence number and its
+  bulk from the queues, so it is stored whole and the replay resends it. The receiver never delivered it,
+  because its last beats did not arrive or its CRC failed.
+- The receiver keeps its expected sequence number and cumulative ack. Flits of the replay that it already
+  holds are duplicates and are dropped, and delivery goes on from the first one it lacks.
+
+``retrain_replay`` (FEC off) and ``retrain_replay_p8`` (8 parity) request retrains through ``CTRL.RETRAIN``
+on either side, eight times just after a NAK replay has reached the transmit pins and four times while only
+new flits flow, at ``PHY_DLY=32`` with every traffic class saturated. They check that every bulk message
+arrives exactly once and in order and that the link never goes down.
+
 The link comes up in the mode last agreed. When either adapter reports an unfinished switch, the pair of
 modes comes from the adapter that reports it (from the leader when both do), and the link comes up in the
 one of the two modes with the larger slot space. When that is the old mode, both adapters run the switch
@@ -237,6 +289,22 @@ again without a new sideband exchange. When the slot spaces are equal or the new
 counts as done.
 
 A retrain that is not up again within 16,384 cycles of its start fails and takes the link down.
+
+Replay after a NAK
+------------------
+
+A NAK starts a replay from the flit after its ack, as ``interface.rst`` states. The transmitter acts on a
+peer header only once the flit's CRC result is known, which comes after the decoder, so headers take effect
+some tens of cycles after they reach the receive pins. Acks that follow the NAK are applied in the same
+order once they take effect: one that reaches or passes the replay pointer moves it to the flit after the
+ack, and one that covers ``newest_sent`` ends the replay. Seen at the pins, the replay's first flit can
+therefore be any flit from the one after the NAK's ack to the one after the latest ack that reached the
+receive pins before it, and a check at the pins must accept all of them.
+
+This happens whenever the error that opened the episode hit a flit that did not stop later payload flits,
+for example an idle flit. In ``replay_goodput`` (seed 1) a NAK naming 650 reaches A's receive pins at cycle
+32627, acks for 651 and later follow it as B receives the new flits, and A resends 651 at cycle 32664 and
+the flits after it up to its newest, all of which B drops as duplicates.
 
 Link-down
 ---------
@@ -256,8 +324,8 @@ three ways:
 - In every state from the lock step to up, switch, repair and retrain, A takes the link down when no good
   sideband message has arrived for 2,048 cycles. This rule alone gives the bound: A's link goes down at most
   2,048 cycles plus the sideband delay plus 4 cycles after B's reset, however long B stays in reset.
-- While flits flow, B's zero flits fail their CRC, so A replays without progress and starts a retrain at
-  the replay limit. The link stays in retrain until one of the other rules
+- While flits flow, B's zero flits fail their CRC, so A's alignment counts as lost and A starts a retrain
+  within the bound of the flit alignment section. The link stays in retrain until one of the other rules
   takes it down.
 - When B leaves reset with ``LINK_EN`` set, its PARAM takes A's link down at once if A is up or retraining,
   and starts a new bring-up if A is training.
