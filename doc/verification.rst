@@ -174,8 +174,8 @@ Concurrent assertions in ``tb_top`` check on both adapters that every ready and 
 while ``i_rst_n`` is low and in the first cycle after it rises, from the second cycle of the run (before
 the first clock edge the registers hold their random initial state).
 
-The specification states no bound on the time to detect a peer restart, a cleared ``LINK_EN``, a lost
-flit alignment with FEC off, or the answer to a NAK, nor the longest payload gap in recovery from errors.
+The specification states no bound on the time to detect a peer restart or a cleared ``LINK_EN``, or on
+the answer to a NAK, nor the longest payload gap in recovery from errors.
 The tests check these bounds, derived from the rules that are stated:
 
 .. list-table::
@@ -192,16 +192,17 @@ The tests check these bounds, derived from the rules that are stated:
    * - lost flit alignment at 16 parity, to the retrain
      - 8 flit slots plus 40 cycles for the decoder plus 64
    * - lost flit alignment with FEC off, to the retrain
-     - 9 times ``REPLAY_TIMEOUT`` plus four channel delays plus 64
+     - 256 flit slots plus 44 cycles (``link.rst``) plus 64
    * - a valid NAK at the transmitter's pins, to the first flit of its replay
      - 128 cycles
    * - recovery from injected errors, payload gap
      - ``REPLAY_TIMEOUT`` plus four channel delays plus 64
 
 The NAK check runs in the test lines that add ``+NAK_CHECK`` (``replay_goodput.nak``,
-``mode_switch_replay.nak``, ``dr7_nak_wrap.nak`` and ``hdr_corrupt.nak``), because it fails two tests that
-passed without it and the fault is not yet placed in the check or the design. A later ack that reaches the newest flit before the replay
-starts makes the NAK void, and one that passes the NAK's ack moves the expected start.
+``mode_switch_replay.nak``, ``dr7_nak_wrap.nak`` and ``hdr_corrupt.nak``). A replay answers a NAK when its
+first flit is any flit from the one after the NAK's ack to the one after the latest ack that has reached the
+transmitter's pins (``link.rst``), and a later ack that reaches the newest flit before the replay starts
+makes the NAK void.
 
 Coverage
 --------
@@ -291,7 +292,8 @@ We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged des
 left the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now
 names ``formal_retry_timer``, which kills it. Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 and 29
 are killed, rows 10, 16 and 30 are proved equivalent, and rows 3 and 13 are waived. The lane rows ran
-before the alignment rule of ``kd_lane_err`` was taken out again. The survivors below are named in ``dv/known_failures.list`` as ``mutant_<id>``, so the
+on an earlier alignment rule of ``kd_lane_err`` with a single run of 8 failed flits, and have not been run on
+the current rule of two runs. The survivors below are named in ``dv/known_failures.list`` as ``mutant_<id>``, so the
 runner reports them without failing CI, and ``known_issues.rst`` lists them.
 
 .. list-table::

@@ -1348,9 +1348,9 @@ class kd_tests;
     t_slip = tb_cycle;
     tb_note("lanes A>B slip by one cycle");
 
-    // FEC on: 8 uncorrectable statuses, with 40 cycles for the decoder. FEC off: REPLAY_LIMIT
-    // replays without progress, each after at most REPLAY_TIMEOUT cycles, after a NAK round trip.
-    detect_bound = (fec == 0) ? 9 * 1024 + 4 * env.lane[0].chan_delay() + 64 : 8 * 4 + 40 + 64;
+    // FEC on: 8 uncorrectable statuses, with 40 cycles for the decoder. FEC off: 256 flits that fail
+    // their CRC, with 44 cycles for the decoder and the CRC.
+    detect_bound = (fec == 0) ? 256 * 4 + 44 + 64 : 8 * 4 + 40 + 64;
     n = 0;
     while (env.vif[0].link_up && env.vif[1].link_up && n < detect_bound + 20000) begin
       env.cycles(1);
