@@ -291,9 +291,8 @@ not a waiver.
 We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged design. Row 15 of the packer
 left the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now
 names ``formal_retry_timer``, which kills it. Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 and 29
-are killed, rows 10, 16 and 30 are proved equivalent, and rows 3 and 13 are waived. The lane rows ran
-on an earlier alignment rule of ``kd_lane_err`` with a single run of 8 failed flits, and have not been run on
-the current rule of two runs. The survivors below are named in ``dv/known_failures.list`` as ``mutant_<id>``, so the
+are killed, rows 10, 16 and 30 are proved equivalent, and rows 3 and 13 are waived. The lane rows
+were run again on the current alignment rule of ``kd_lane_err``, with the same outcome. The survivors below are named in ``dv/known_failures.list`` as ``mutant_<id>``, so the
 runner reports them without failing CI, and ``known_issues.rst`` lists them.
 
 .. list-table::
