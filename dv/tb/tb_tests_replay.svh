@@ -5,6 +5,7 @@
       "retrain_replay": retrain_replay(0, 0);
       "retrain_replay_p8": retrain_replay(1, 0);
       "retrain_replay_ll": retrain_replay(0, 1);
+      "retrain_switch": retrain_switch();
       default: found = 0;
     endcase
   endtask
@@ -111,4 +112,69 @@
         tb_error($sformatf("%s took the link down instead of retraining", env.side_name[i]));
     end
     if (mid_replay < 4) tb_error($sformatf("only %0d retrains landed in a replay", mid_replay));
+  endtask
+
+  // Both adapters in the given mode both ways, with no switch busy
+  task wait_modes(int fec, int width, int timeout, string what);
+    bit [31:0] st[2];
+    int n;
+    bit done;
+    n = 0;
+    done = 0;
+    while (!done && n < timeout) begin
+      env.cycles(50);
+      n += 50;
+      read_both(REG_STATUS, st);
+      done = 1;
+      for (int i = 0; i < 2; i++)
+      if (st[i][5] || int'(st[i][7:6]) != fec || int'(st[i][8]) != width ||
+          int'(st[i][10:9]) != fec || int'(st[i][11]) != width)
+        done = 0;
+    end
+    if (!done)
+      tb_error($sformatf(
+               "%s: not in %s after %0d cycles (STATUS %08h, %08h)",
+               what,
+               mode_str(
+                   fec, width
+               ),
+               timeout,
+               st[0],
+               st[1]
+               ));
+  endtask
+
+  // A retrain lands while a mode switch and replays are under way. The switch must still end in
+  // the requested mode, with every bulk message delivered exactly once and in order.
+  task retrain_switch();
+    int steps[4][3];
+    int side;
+    string what;
+    steps = '{'{1, 0, 0}, '{2, 0, 1}, '{1, 1, 0}, '{0, 0, 1}};
+    setup(32);
+    env.bring_up(2, 0);
+    env.track_link_down();
+    traffic(1, 1, 0, 1);
+    env.cycles(2000);
+    foreach (steps[k]) begin
+      what = $sformatf("step %0d", k);
+      side = 1 - steps[k][2];
+      env.lane[0].uncorr_ppm = 40000;
+      env.lane[1].uncorr_ppm = 40000;
+      env.set_errors(1);
+      env.cycles(300);
+      request_switch(steps[k][2], steps[k][0], steps[k][1]);
+      env.cycles(rng.range(0, 300));
+      tb_note($sformatf("%s: retrain requested by %s", what, env.side_name[side]));
+      env.apb[side].write(REG_CTRL, 32'h3);
+      wait_retrained(what);
+      wait_modes(steps[k][0], steps[k][1], 40000, what);
+      env.set_errors(0);
+      env.cycles(1500);
+    end
+    check_resumed("after the last retrain", 3000);
+    finish_traffic(0, 0, 0);
+    for (int i = 0; i < 2; i++)
+      if (env.n_downs[i] != 0)
+        tb_error($sformatf("%s took the link down instead of retraining", env.side_name[i]));
   endtask
