@@ -277,10 +277,8 @@ The link layer sees a retrain as follows:
 - The receiver keeps its expected sequence number and cumulative ack. Flits of the replay that it already
   holds are duplicates and are dropped, and delivery goes on from the first one it lacks.
 
-``retrain_replay`` (FEC off) and ``retrain_replay_p8`` (8 parity) request retrains through ``CTRL.RETRAIN``
-on either side, eight times just after a NAK replay has reached the transmit pins and four times while only
-new flits flow, at ``PHY_DLY=32`` with every traffic class saturated. They check that every bulk message
-arrives exactly once and in order and that the link never goes down.
+The top-level tests ``retrain_replay``, ``retrain_replay_p8`` and ``retrain_switch`` retrain in the middle
+of replays, multi-flit messages and mode switches, and check these rules.
 
 The link comes up in the mode last agreed. When either adapter reports an unfinished switch, the pair of
 modes comes from the adapter that reports it (from the leader when both do), and the link comes up in the

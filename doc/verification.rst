@@ -118,6 +118,17 @@ Top-level tests
    * - ``mode_switch_replay``
      - a mode switch while a replay is in progress, DR9, R1
      - no bulk loss
+   * - ``retrain_replay``, ``retrain_replay_p8``
+     - ``CTRL.RETRAIN`` on either side twelve times under saturated AXI and stream traffic, eight times just
+       after a NAK replay reaches the transmit pins, FEC off and 8 parity, ``PHY_DLY=32``
+     - nothing lost, duplicated or reordered, message structure intact across flits cut by the abort, no
+       link-down
+   * - ``retrain_replay_ll``
+     - the same with LL messages at 20% of the slots, FEC off
+     - as above, and one verdict per LL copy (listed as a known failure)
+   * - ``retrain_switch``
+     - ``CTRL.RETRAIN`` shortly after each of four mode and width switches, with uncorrectable flits
+     - every switch ends in its requested mode, nothing lost, duplicated or reordered, no link-down
    * - ``spare_repair``
      - a spare lane brought in under traffic
      - payload continues, scoreboard clean
