@@ -125,6 +125,17 @@ Top-level tests
    * - ``mode_switch_replay``
      - a mode switch while a replay is in progress, DR9, R1
      - no bulk loss
+   * - ``retrain_replay``, ``retrain_replay_p8``
+     - ``CTRL.RETRAIN`` on either side twelve times under saturated AXI and stream traffic, eight times just
+       after a NAK replay reaches the transmit pins, FEC off and 8 parity, ``PHY_DLY=32``
+     - nothing lost, duplicated or reordered, message structure intact across flits cut by the abort, no
+       link-down
+   * - ``retrain_replay_ll``
+     - the same with LL messages at 20% of the slots, FEC off
+     - as above, and one verdict per LL copy (listed as a known failure)
+   * - ``retrain_switch``
+     - ``CTRL.RETRAIN`` shortly after each of four mode and width switches, with uncorrectable flits
+     - every switch ends in its requested mode, nothing lost, duplicated or reordered, no link-down
    * - ``spare_repair``
      - a spare lane brought in under traffic
      - payload continues, scoreboard clean
@@ -260,8 +271,8 @@ Concurrent assertions in ``tb_top`` check on both adapters that every ready and 
 while ``i_rst_n`` is low and in the first cycle after it rises, from the second cycle of the run (before
 the first clock edge the registers hold their random initial state).
 
-The specification states no bound on the time to detect a peer restart, a cleared ``LINK_EN``, a lost
-flit alignment with FEC off, or the answer to a NAK, nor the longest payload gap in recovery from errors.
+The specification states no bound on the time to detect a peer restart or a cleared ``LINK_EN``, or on
+the answer to a NAK, nor the longest payload gap in recovery from errors.
 The tests check these bounds, derived from the rules that are stated:
 
 .. list-table::
@@ -278,16 +289,17 @@ The tests check these bounds, derived from the rules that are stated:
    * - lost flit alignment at 16 parity, to the retrain
      - 8 flit slots plus 40 cycles for the decoder plus 64
    * - lost flit alignment with FEC off, to the retrain
-     - 9 times ``REPLAY_TIMEOUT`` plus four channel delays plus 64
+     - 256 flit slots plus 44 cycles (``link.rst``) plus 64
    * - a valid NAK at the transmitter's pins, to the first flit of its replay
      - 128 cycles
    * - recovery from injected errors, payload gap
      - ``REPLAY_TIMEOUT`` plus four channel delays plus 64
 
 The NAK check runs in the test lines that add ``+NAK_CHECK`` (``replay_goodput.nak``,
-``mode_switch_replay.nak``, ``dr7_nak_wrap.nak`` and ``hdr_corrupt.nak``), because it fails two tests that
-passed without it and the fault is not yet placed in the check or the design. A later ack that reaches the newest flit before the replay
-starts makes the NAK void, and one that passes the NAK's ack moves the expected start.
+``mode_switch_replay.nak``, ``dr7_nak_wrap.nak`` and ``hdr_corrupt.nak``). A replay answers a NAK when its
+first flit is any flit from the one after the NAK's ack to the one after the latest ack that has reached the
+transmitter's pins (``link.rst``), and a later ack that reaches the newest flit before the replay starts
+makes the NAK void.
 
 Coverage
 --------
@@ -385,12 +397,13 @@ row fails when eqy does not prove it.
 
 We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged design. Row 15 of the packer
 left the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now
-names ``formal_retry_timer``, which kills it, and row 31 names ``link_tx_wrr``. The rows of ``kd_train``
-and ``kd_flit_packer`` ran again after the new checks (27, 28, 14 and 31 killed, 16 proved again). Rows 1,
-2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 to 29 and 31 are killed, rows 10, 16, 26 and 30 are proved
-equivalent, and rows 3 and 13 are waived. The lane rows ran before the alignment rule of ``kd_lane_err``
-was taken out again. The survivor below is named in ``dv/known_failures.list`` as ``mutant_<id>``, so the
-runner reports it without failing CI, and ``known_issues.rst`` lists it.
+names ``formal_retry_timer``, which kills it, and row 31 names ``link_tx_packer``, which kills it since the
+WRR turn moved to the next class with words on offer. The rows of ``kd_train`` and ``kd_flit_packer`` ran
+again after the new checks (27, 28, 14 and 31 killed, 16 proved again). Rows 1, 2, 4 to 9, 11, 12, 14, 17 to
+20, 22 to 25, 27 to 29 and 31 are killed, rows 10, 16, 26 and 30 are proved equivalent, and rows 3 and 13 are
+waived. The lane rows were run again on the current alignment rule of ``kd_lane_err``, with the same
+outcome. The survivor below is named in ``dv/known_failures.list`` as ``mutant_<id>``, so the runner
+reports it without failing CI, and ``known_issues.rst`` lists it.
 
 .. list-table::
    :header-rows: 1
