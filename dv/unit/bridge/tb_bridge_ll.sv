@@ -158,6 +158,7 @@ module tb_bridge_ll;
   bit fc_shown = 0;
   bit fc_shown_hidden;
   int unsigned copies = 0, finals = 0, hiddens = 0, verdicts = 0, aborted = 0, swept = 0;
+  int unsigned bad_desc = 0;
   int unsigned commits = 0;
   int unsigned max_first_delay = 0;
   bit llo_second = 0;
@@ -473,6 +474,17 @@ module tb_bridge_ll;
             tap_len = (tap_len == 56) ? 1 : tap_len + 1;
             desc.tag = flit_msg.tag;
             desc.length = flit_msg.len;
+            // a descriptor that no transmitter sends makes no copy
+            case ($urandom_range(
+                0, 19
+            ))
+              0: desc.length = '0;
+              1: desc.length = LL_LEN_W'($urandom_range(57, 63));
+              2: desc.rsvd = 18'($urandom_range(1, 18'h3FFFF));
+              default: ;
+            endcase
+            if (desc.length == '0 || desc.length > LL_LEN_W'(LL_BYTES) || desc.rsvd != '0)
+              bad_desc++;
             b = {
               $urandom,
               $urandom,
@@ -495,7 +507,8 @@ module tb_bridge_ll;
             b[63:32] = desc;
             b[64+:LL_W] = flit_msg.data;
             raw_beat <= b;
-            flit_ll = hdr.ll && (hdr.ftype == FT_IDLE || hdr.ftype == FT_PAYLOAD);
+            flit_ll = hdr.ll && (hdr.ftype == FT_IDLE || hdr.ftype == FT_PAYLOAD) &&
+                desc.rsvd == '0 && desc.length != '0 && desc.length <= LL_LEN_W'(LL_BYTES);
             if (flit_ll) begin
               automatic copy_t e;
               e.msg = flit_msg;
@@ -697,8 +710,10 @@ module tb_bridge_ll;
     $display(
         "RESULT ll receiver verdicts during link-down %0d, quick link-ups %0d, accepts at link-up %0d",
         late_passed, quick_ups, up_accepts);
+    $display("RESULT ll beats 0 with a descriptor that makes no copy %0d", bad_desc);
     if (swept == 0 || aborted == 0 || hiddens == 0 || flushed == 0 || late_passed == 0)
       fail("a verdict path was not exercised");
+    if (bad_desc == 0) fail("no beat 0 with a malformed descriptor");
     if (up_accepts == 0) fail("no message offered in the first cycle of link-up");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
