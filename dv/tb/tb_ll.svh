@@ -93,6 +93,7 @@ class kd_ll_sb;
   int unsigned n_stray;
   int unsigned n_verdicts_stray;
   int unsigned n_misread;
+  int unsigned n_misread_copies;
 
   function new(string name);
     this.name = name;
@@ -374,6 +375,7 @@ class kd_ll_sb;
       e.index = o.index;
       e.t_copy = o.t;
       outstanding[o.index] = e;
+      if (e.rec.misread) n_misread_copies++;
       if (e.msg != null && !e.rec.misread) begin
         h_lat.add(int'(o.t - e.msg.t_acc) - chan_delay);
         h_rx.add(int'(o.t - e.rec.start) - chan_delay);

@@ -36,6 +36,8 @@ class kd_tests;
       "axi_single_beat": axi_single_beat();
       "align_lost_fec0": align_lost(0);
       "align_lost_fec16": align_lost(2);
+      "align_slip_fec0": align_slip(0, 0, 2);
+      "align_slip_x8_fec8": align_slip(1, 1, 3);
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1386,4 +1388,6 @@ class kd_tests;
       if (env.n_downs[i] != 0)
         tb_error($sformatf("%s took the link down instead of retraining", env.side_name[i]));
   endtask
+
+  `include "tb_tests_ll.svh"
 endclass
