@@ -6,7 +6,7 @@ task align_slip(int fec, int width, int cycles);
   longint unsigned t_slip;
   int detect_bound;
   int n;
-  name = $sformatf("align_slip_%s_p%0d", width ? "x8" : "x16", fec_t(fec) * 2);
+  name = $sformatf("align_slip_x%0d_p%0d", width ? 8 : 16, fec_t(fec) * 2);
   setup(0);
   env.bring_up(fec, width);
   env.track_link_down();
