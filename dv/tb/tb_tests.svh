@@ -36,6 +36,8 @@ class kd_tests;
       "axi_single_beat": axi_single_beat();
       "align_lost_fec0": align_lost(0);
       "align_lost_fec16": align_lost(2);
+      "align_slip_fec0": align_slip(0, 0, 2);
+      "align_slip_x8_fec8": align_slip(1, 1, 3);
       default: begin
         bit found;
         run_signoff(name, found);
@@ -1393,4 +1395,5 @@ class kd_tests;
   endtask
   `include "tb_tests_signoff.svh"
   `include "tb_tests_replay.svh"
+  `include "tb_tests_ll.svh"
 endclass
