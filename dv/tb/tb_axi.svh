@@ -828,6 +828,13 @@ class kd_axi_memory;
 
   // state
   kd_axi_req aw_q[$];
+  // The manager sends the W beats it still owes with WSTRB zero from its own link-down, a few cycles
+  // before the interrupt that marks the write as cut. Such beats wait here for that interrupt, and
+  // from it until the next link-up of this side they are accepted.
+  localparam int ZERO_EARLY = 8;
+  bit down_open;
+  string zero_what[$];
+  longint unsigned zero_at[$];
   bit [255:0] wd_q[$];
   bit [31:0] ws_q[$];
   bit wl_q[$];
@@ -864,6 +871,9 @@ class kd_axi_memory;
 
   function void local_reset();
     aw_q = {};
+    down_open = 0;
+    zero_what = {};
+    zero_at = {};
     wd_q = {};
     ws_q = {};
     wl_q = {};
@@ -947,6 +957,7 @@ class kd_axi_memory;
   function void observe();
     kd_axi_req r;
     if (!vif.rst_n) return;
+    check_zero(0);
     if (vif.m_awvalid && vif.m_awready) begin
       r = sb.arrive(
           1,
@@ -1006,6 +1017,23 @@ class kd_axi_memory;
     end
   endfunction
 
+  // Zero-strobe beats must be followed by a link-down interrupt of this side within ZERO_EARLY cycles
+  function void check_zero(bit down_now);
+    if (down_now) down_open = 1;
+    while (zero_at.size() != 0 && (down_now || tb_cycle > zero_at[0] + ZERO_EARLY)) begin
+      if (!down_now)
+        tb_error($sformatf(
+                 "%s: WSTRB zero on %s @%0d with no link-down within %0d cycles",
+                 name,
+                 zero_what[0],
+                 zero_at[0],
+                 ZERO_EARLY
+                 ));
+      void'(zero_what.pop_front());
+      void'(zero_at.pop_front());
+    end
+  endfunction
+
   // Write data arrives in AW order; a write completes when its last beat is in
   function void complete_writes();
     kd_axi_req r;
@@ -1020,7 +1048,12 @@ class kd_axi_memory;
         if (wl_q[k] != (k == n - 1))
           tb_error($sformatf("%s: WLAST=%0d on beat %0d of %s", name, wl_q[k], k, r.str()));
         if (ws_q[k] == 0) n_w_zero_strb++;
-        if (ws_q[k] == 0 && r.disrupted) continue;
+        if (ws_q[k] == 0 && (r.disrupted || down_open)) continue;
+        if (ws_q[k] == 0 && k < r.wstrb.size() && r.wstrb[k] != 0) begin
+          zero_what.push_back($sformatf("beat %0d of %s", k, r.str()));
+          zero_at.push_back(tb_cycle);
+          continue;
+        end
         if (k < r.wstrb.size() && ws_q[k] != r.wstrb[k])
           tb_error(
               $sformatf(

@@ -260,6 +260,7 @@ class kd_env;
       if (is_down[i] && vif[i].tx_flit_start) begin
         is_down[i] = 0;
         up_at[i]   = tb_cycle;
+        mem[i].down_open = 0;
         mgr[i].check_cut_done(down_at[i]);
         axi_sb[i].link_edge = 1;
         str_sb[i].link_edge = 1;
@@ -286,6 +287,7 @@ class kd_env;
     down_at[i] = tb_cycle;
     n_downs[i]++;
     mgr[i].cut(tb_cycle, tb_cycle + longint'(cut_grace));
+    mem[i].check_zero(1);
     for (int d = 0; d < 2; d++) begin
       axi_sb[d].disrupt();
       str_sb[d].disrupt();

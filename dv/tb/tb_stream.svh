@@ -26,6 +26,11 @@ class kd_stream_sb;
   int unsigned n_cut;
   int unsigned n_lost;
   longint unsigned bytes_ok;
+  // The receiver cuts a packet in the cycle of its link-down, a few cycles before the interrupt
+  // that the scoreboards follow, so a cut prefix may arrive just ahead of it.
+  localparam int CUT_EARLY = 8;
+  int unsigned early_uid[$];
+  longint unsigned early_at[$];
 
   function new(string name);
     this.name = name;
@@ -45,6 +50,24 @@ class kd_stream_sb;
 
   function void disrupt();
     foreach (exp_q[d]) foreach (exp_q[d][k]) exp_q[d][k].disrupted = 1;
+    check_early(1);
+  endfunction
+
+  // Cut packets that arrived before the link-down was seen: a link-down must follow within
+  // CUT_EARLY cycles
+  function void check_early(bit down_now);
+    while (early_at.size() != 0 && (down_now || tb_cycle > early_at[0] + CUT_EARLY)) begin
+      if (tb_cycle > early_at[0] + CUT_EARLY)
+        tb_error($sformatf(
+                 "%s: packet #%0d arrived cut @%0d with no link-down within %0d cycles",
+                 name,
+                 early_uid[0],
+                 early_at[0],
+                 CUT_EARLY
+                 ));
+      void'(early_uid.pop_front());
+      void'(early_at.pop_front());
+    end
   endfunction
 
   // Packets started just before the link came up may also go through
@@ -68,6 +91,7 @@ class kd_stream_sb;
   function void received(int dest, const ref byte unsigned d[$], input bit cut);
     kd_pkt p;
     int diff;
+    check_early(0);
     forever begin
       if (exp_q[dest].size() == 0) begin
         tb_error($sformatf(
@@ -111,6 +135,13 @@ class kd_stream_sb;
         n_lost++;
         continue;
       end
+      if (cut && prefix(d, p.data)) begin
+        void'(exp_q[dest].pop_front());
+        early_uid.push_back(p.uid);
+        early_at.push_back(tb_cycle);
+        n_cut++;
+        return;
+      end
       diff = -1;
       foreach (d[i]) begin
         if (i >= p.data.size() || d[i] != p.data[i]) begin
@@ -142,6 +173,14 @@ class kd_stream_sb;
 
   function void final_check();
     int n;
+    check_early(0);
+    if (early_at.size() != 0)
+      tb_error($sformatf(
+               "%s: packet #%0d arrived cut @%0d and no link-down followed",
+               name,
+               early_uid[0],
+               early_at[0]
+               ));
     n = pending(0);
     if (n != 0) tb_error($sformatf("%s: %0d packets never delivered", name, n));
     $display(
