@@ -531,7 +531,7 @@ ports.
   and a write whose W beats never come holds the drain open.
 - Responses from the peer stop at the link-down cycle. Beats already in the R or B output stage leave
   first and count in B or N.
-- The next bring-up waits until both drains have ended: the adapter stays in the down state (or disabled,
+- The next bring-up waits until both drains have ended. The adapter stays in the down state (or disabled,
   when ``CTRL.LINK_EN`` is clear) until then, so no request open at a link-down is still open at the next
   link-up. The drain bound depends on the local manager taking responses, and a manager that holds
   ``rready`` or ``bready`` low keeps the link down for as long.

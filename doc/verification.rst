@@ -140,6 +140,11 @@ Top-level tests
        the first cycle after reset
      - APB completes with the ID, AXI gets SLVERR (a whole burst for a read), the stream packet is
        dropped and counted, the LL message waits for link-up and is delivered
+   * - ``axi_drain_slow``
+     - B clears ``CTRL.LINK_EN`` and sets it again at once while A's manager takes R and B in one cycle
+       of ten
+     - A's drain outlasts a bring-up, the next link-up waits for it, and the link-down outcomes below
+       hold
    * - ``axi_single_beat``
      - single-beat AXI writes, then reads, saturated
      - an AW with its W beat, or an AR, taken in every cycle one is offered below 32 outstanding
@@ -163,7 +168,18 @@ way. While the link is down we check the outcomes of ``interface.rst``:
   such request must be answered before the first flit of the next bring-up, and one accepted while the
   link is down must never reach the peer.
 - A stream packet in flight at the link-down reaches the peer whole, cut with ``tlast`` and ``tuser``, or
-  not at all. A packet whose first beat is taken while the link is down is never delivered.
+  not at all. A packet whose first beat is taken while the link is down is never delivered. The receiver
+  cuts a packet in the cycle of its own link-down, before the interrupt, so a cut prefix is accepted when
+  a link-down interrupt follows within 8 cycles.
+- The manager port sends the W beats it still owes with WSTRB zero from its own link-down, which can come
+  before the issuing side's interrupt marks the write as cut. The memory model therefore also accepts a
+  zero-strobe beat when a link-down interrupt of its own side follows within 8 cycles or has come since
+  that side's last link-up.
+- ``tb_top`` checks the AXI drain bound of ``interface.rst`` at every link-down of every test, from the
+  subordinate port and the adapter's ``link_down`` alone: the R beats and writes open at the end of the
+  link-down cycle end within 2 cycles plus one per beat or write plus the cycles stalled by ``rready`` or
+  ``bready``, no request is taken before they have ended, and ``link_down`` does not fall while one is
+  open. ``bridge_axi`` makes the same check at every link-down of its random traffic.
 - Every speculative LL copy gets exactly one verdict, checked per receive index at the output pins
   alone. Around a link drop a copy may be aborted (reason 3) instead of getting its normal verdict, a
   copy from a flit cut at the transmit pins is poisoned, and commit stays tied to a clean flit.

@@ -34,6 +34,7 @@ class kd_tests;
       "link_disable_b": link_disable(1);
       "reset_first_access": reset_first_access();
       "axi_single_beat": axi_single_beat();
+      "axi_drain_slow": axi_drain_slow();
       "align_lost_fec0": align_lost(0);
       "align_lost_fec16": align_lost(2);
       default: tb_error($sformatf("unknown test %s", name));
@@ -1386,4 +1387,6 @@ class kd_tests;
       if (env.n_downs[i] != 0)
         tb_error($sformatf("%s took the link down instead of retraining", env.side_name[i]));
   endtask
+  `include "tb_tests_drain.svh"
+
 endclass

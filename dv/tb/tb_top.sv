@@ -147,6 +147,7 @@ module tb_top;
   end
 
   `include "tb_credit_loop.svh"
+  `include "tb_drain_check.svh"
 
   // RESET
   // Every ready and valid output is low while i_rst_n is low and in the first cycle after it rises.
