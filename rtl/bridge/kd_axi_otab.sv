@@ -90,8 +90,8 @@ module kd_axi_otab
   assign o_count = count_r;
 
   // ANSWERABLE ENTRY
-  // The generator names the entry whose last beat it may give in this cycle. The pick leaves that
-  // entry out and counts its successor as a head, so the next entry starts without a gap.
+  // The generator names the entry it is answering. The pick leaves that entry out and counts its
+  // successor in the ID list as a head, so the next entry can follow its last beat without a gap.
   assign skip_tail = (tail_r[id_r[i_pick_skip_entry]] == i_pick_skip_entry);
 
   always_comb begin
