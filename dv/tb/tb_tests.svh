@@ -749,9 +749,11 @@ class kd_tests;
     traffic(1, 1, 1, 0);
     env.cycles(4000);
 
+    // copies that A emitted before its reset lose their verdicts with the rest of its state
     env.disrupt_bulk(1);
     env.rst_hold[0] = 1;
     env.local_reset(0);
+    env.ll_sb[1].receiver_reset();
     env.cycles(20);
 
     // an APB read and an AXI write and read in the first cycle out of reset
