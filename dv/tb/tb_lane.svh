@@ -15,6 +15,7 @@ class kd_flit_rec;
   kd_flit raw;
   bit cut;
   bit replay;
+  int new_seq;  // sequence number of a payload flit sent for the first time, else -1
   bit targeted;
   // errors as the receiver sees them
   int err_pos[$];
@@ -471,6 +472,7 @@ class kd_lane_model;
     cur.width = pred_width;
     cur.fec = pred_fec;
     cur.mode_sure = mode_sure;
+    cur.new_seq = -1;
     in_flit = 1;
     cyc = 0;
     have_last = 1;
@@ -503,6 +505,7 @@ class kd_lane_model;
         n_replay_flits++;
       end
       cur.replay = !is_new;
+      if (is_new) cur.new_seq = s;
       last_payload_seq = s;
       after_gap = 0;
       if (gap_track && last_payload_t != 0 && int'(now - last_payload_t) > max_payload_gap) begin
@@ -712,6 +715,9 @@ class kd_lane_model;
         tb_error($sformatf(
                  "%s: flit %0d (tx @%0d) passes CRC and parity in no mode", name, r.num, r.start));
       else tb_note($sformatf("%s: flit %0d cut after %0d cycles", name, r.num, r.ncyc));
+      // A new payload flit cut at the pins never reaches the receiver whole, so the replay after
+      // the retrain sends it again as new, and its segments are checked then
+      if (r.new_seq >= 0 && expect_new == (r.new_seq + 1) % 1024) expect_new = r.new_seq;
       // a cut flit may still have left an LL copy at the receiver
       flit_assemble(r.clean, r.clean_cyc, r.width);
       flit_assemble(r.raw, r.raw_cyc, r.width);
