@@ -256,6 +256,7 @@ class kd_axi_manager;
   int n_rd_out;
   kd_axi_req excl_next[$];
   kd_axi_req cut_q[$];
+  kd_axi_req late_q[$];  // SLVERR answers still open at the next link-up
   bit [63:0] next_page;
   byte unsigned shadow[bit [63:0]];
   int page_state[bit [63:0]];  // 1 known, 2 unknown
@@ -549,6 +550,7 @@ class kd_axi_manager;
     n_rd_out = 0;
     excl_next = {};
     cut_q = {};
+    late_q = {};
   endfunction
 
   function void forget(kd_axi_req r);
@@ -582,25 +584,44 @@ class kd_axi_manager;
     if (ar_cur != null) ar_cur.disrupted = 1;
   endfunction
 
-  // At link-up every request cut by the link-down must have been answered
+  // At link-up the SLVERR answers of a link-down may still be running. Until the last of them has
+  // completed, the subordinate must hold awready low for writes and arready low for reads.
   function void check_cut_done(longint unsigned down_at);
-    int n;
-    n = 0;
-    foreach (cut_q[k]) begin
-      if (!cut_q[k].responded) begin
-        if (n < 4)
-          tb_error($sformatf(
-                   "%s: %s was outstanding at the link-down @%0d and is not answered by link-up",
-                   name,
-                   cut_q[k].str(),
-                   cut_q[k].cut_at
-                   ));
-        n++;
+    late_q = {};
+    foreach (cut_q[k]) if (!cut_q[k].responded) late_q.push_back(cut_q[k]);
+    foreach (b_wait[i])
+    foreach (b_wait[i][k])
+    if (!b_wait[i][k].cut && b_wait[i][k].issued_down &&
+        b_wait[i][k].t_issue + UP_EDGE < tb_cycle)
+      late_q.push_back(b_wait[i][k]);
+    foreach (r_wait[i])
+    foreach (r_wait[i][k])
+    if (!r_wait[i][k].cut && r_wait[i][k].issued_down &&
+        r_wait[i][k].t_issue + UP_EDGE < tb_cycle)
+      late_q.push_back(r_wait[i][k]);
+    if (late_q.size() > 0)
+      tb_note($sformatf(
+              "%s: %0d requests answered with SLVERR after the link-down @%0d are still open at link-up",
+              name,
+              late_q.size(),
+              down_at
+              ));
+    cut_q = {};
+  endfunction
+
+  function void check_late(bit write, string channel);
+    foreach (late_q[k]) begin
+      if (late_q[k].write == write && !late_q[k].responded) begin
+        tb_error($sformatf(
+                 "%s: %s accepted while %s, answered with SLVERR after a link-down, is still open",
+                 name,
+                 channel,
+                 late_q[k].str()
+                 ));
+        late_q = {};
+        return;
       end
     end
-    if (n > 4)
-      tb_error($sformatf("%s: %0d more requests cut by the link-down unanswered", name, n - 4));
-    cut_q = {};
   endfunction
 
   // The final response of a request that the link-down cut, or that was issued while down
@@ -636,6 +657,11 @@ class kd_axi_manager;
       if (vif.s_wvalid && vif.s_wready) win_w_taken++;
       if (vif.s_arvalid) win_ar_offered++;
       if (vif.s_arvalid && vif.s_arready) win_ar_taken++;
+    end
+    if (late_q.size() > 0) begin
+      if (vif.s_awvalid && vif.s_awready) check_late(1, "AW");
+      if (vif.s_arvalid && vif.s_arready) check_late(0, "AR");
+      while (late_q.size() > 0 && late_q[0].responded) void'(late_q.pop_front());
     end
     if (vif.s_awvalid && vif.s_awready) begin
       aw_cur.t_issue = tb_cycle;

@@ -1,8 +1,5 @@
 typedef class kd_tests;
 
-// Cycles before the first flit of a bring-up in which a transfer may go either way
-localparam int UP_EDGE = 8;
-
 // Both adapters' agents, the lane models and the scoreboards, stepped once per cycle
 class kd_env;
   bit nak_check = $test$plusargs("NAK_CHECK");

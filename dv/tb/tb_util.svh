@@ -212,3 +212,6 @@ function automatic byte unsigned mem_hash(bit [63:0] addr);
   x = x * 64'hBF58_476D_1CE4_E5B9;
   return x[39:32];
 endfunction
+
+// Cycles before the first flit of a bring-up in which a transfer may go either way
+localparam int UP_EDGE = 8;
