@@ -68,6 +68,8 @@ class kd_ll_sb;
   kd_ll_obs obs_verdict[$];
   bit disrupt_mode;
   bit loose_mode;
+  bit garbage[int];  // indices of copies that matched no flit inside a disruption
+  bit garbage_final[int];
 
   // statistics and latency
   kd_hist h_lat;
@@ -113,6 +115,8 @@ class kd_ll_sb;
     exp_hidden = {};
     outstanding.delete();
     pend_final.delete();
+    garbage.delete();
+    garbage_final.delete();
     obs_spec = {};
     obs_final = {};
     obs_verdict = {};
@@ -124,6 +128,20 @@ class kd_ll_sb;
     foreach (exp_hidden[i]) exp_hidden[i].optional = 1;
     foreach (outstanding[i]) outstanding[i].optional = 1;
     foreach (pend_final[i]) pend_final[i].optional = 1;
+  endfunction
+
+  // A fault raised at the receive pins (a lane slip) also reaches flits already in the channel,
+  // so every copy of a flit whose last beat is not yet at the pins takes any single verdict
+  function void loosen_in_flight(longint unsigned t);
+    foreach (exp_spec[i]) if (exp_spec[i].rec.rx_last >= t) loosen(exp_spec[i]);
+    foreach (exp_hidden[i]) if (exp_hidden[i].rec.rx_last >= t) loosen(exp_hidden[i]);
+    foreach (outstanding[i]) if (outstanding[i].rec.rx_last >= t) loosen(outstanding[i]);
+    foreach (pend_final[i]) if (pend_final[i].rec.rx_last >= t) loosen(pend_final[i]);
+  endfunction
+
+  function void loosen(kd_ll_exp e);
+    e.optional = 1;
+    e.loose = 1;
   endfunction
 
   // A flit left the transmitter (clean) and reached the receiver (raw)
@@ -304,19 +322,30 @@ class kd_ll_sb;
         end
         continue;
       end
-      if (e.optional) begin
-        void'(exp_spec.pop_front());
-        n_missing_optional++;
-        continue;
-      end
       // resynchronise on a later flit so that one missing copy is reported once
       begin
         int k;
+        int strict;
         k = -1;
-        for (int j = 1; j < exp_spec.size() && j < 4; j++)
-        if (copy_matches(exp_spec[j], o)) begin
-          k = j;
-          break;
+        strict = e.optional ? 0 : 1;
+        for (int j = 1; j < exp_spec.size() && strict < 4; j++) begin
+          if (copy_matches(exp_spec[j], o)) begin
+            k = j;
+            break;
+          end
+          if (!exp_spec[j].optional) strict++;
+        end
+        // Inside a disruption a copy read from misaligned bytes matches no flit. It is dropped
+        // here, so that it does not take the expectations of the copies behind it.
+        if (k < 0 && disrupt_mode) begin
+          garbage[o.index] = 1;
+          void'(obs_spec.pop_front());
+          continue;
+        end
+        if (k < 0 && e.optional) begin
+          void'(exp_spec.pop_front());
+          n_missing_optional++;
+          continue;
         end
         if (k > 0) begin
           for (int j = 0; j < k; j++) begin
@@ -376,6 +405,13 @@ class kd_ll_sb;
         i--;
         continue;
       end
+      if (garbage.exists(o.index)) begin
+        garbage.delete(o.index);
+        if (!o.commit && o.reason == LLV_CORRECTED) garbage_final[o.index] = 1;
+        obs_verdict.delete(i);
+        i--;
+        continue;
+      end
       if (exp_hidden.size() > 0 && !o.commit && o.reason == LLV_CORRECTED &&
           exp_hidden[0].rec.rx_last <= o.t) begin
         e = exp_hidden.pop_front();
@@ -428,6 +464,12 @@ class kd_ll_sb;
                    ));
         else n_committed++;
         n_final++;
+        obs_final.delete(i);
+        i--;
+        continue;
+      end
+      if (garbage_final.exists(o.index)) begin
+        garbage_final.delete(o.index);
         obs_final.delete(i);
         i--;
         continue;

@@ -1344,6 +1344,7 @@ class kd_tests;
     env.lane[0].slip = 1;
     env.ll_sb[0].chan_delay = env.lane[0].chan_delay();
     t_slip = tb_cycle;
+    env.ll_sb[0].loosen_in_flight(t_slip);
     tb_note("lanes A>B slip by one cycle");
 
     // FEC on: 8 uncorrectable statuses, with 40 cycles for the decoder. FEC off: REPLAY_LIMIT
