@@ -888,6 +888,11 @@ class kd_axi_memory;
     slverr_ppm = 0;
   endfunction
 
+  // A link-down of this side lets the manager port finish a write burst with WSTRB zero beats
+  function void link_down();
+    foreach (aw_q[k]) aw_q[k].disrupted = 1;
+  endfunction
+
   function void local_reset();
     aw_q = {};
     wd_q = {};

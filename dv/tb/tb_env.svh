@@ -283,6 +283,7 @@ class kd_env;
     down_at[i] = tb_cycle;
     n_downs[i]++;
     mgr[i].cut(tb_cycle, tb_cycle + longint'(cut_grace));
+    mem[i].link_down();
     for (int d = 0; d < 2; d++) begin
       axi_sb[d].disrupt();
       str_sb[d].disrupt();
