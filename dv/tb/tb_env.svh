@@ -212,6 +212,8 @@ class kd_env;
     end
     ll_sb[0].process();
     ll_sb[1].process();
+    str_sb[0].age();
+    str_sb[1].age();
 
     if (tb_cycle >= max_cycles) begin
       tb_error($sformatf("watchdog: %0d cycles", tb_cycle));

@@ -20,6 +20,8 @@ class kd_stream_sb;
   bit link_down;
   bit link_edge;
   kd_pkt recent_down[$];
+  longint unsigned early_cut[$];  // cuts seen before the link-down interrupt that explains them
+  int cut_grace;
   int unsigned n_dropped;
   int unsigned n_sent;
   int unsigned n_ok;
@@ -29,6 +31,7 @@ class kd_stream_sb;
 
   function new(string name);
     this.name = name;
+    cut_grace = 16;
   endfunction
 
   function void sent(kd_pkt p);
@@ -45,6 +48,20 @@ class kd_stream_sb;
 
   function void disrupt();
     foreach (exp_q[d]) foreach (exp_q[d][k]) exp_q[d][k].disrupted = 1;
+    early_cut = {};
+  endfunction
+
+  // The link-down interrupt lags the cut at the output port by a few cycles
+  function void age();
+    while (early_cut.size() > 0 && tb_cycle > early_cut[0] + longint'(cut_grace)) begin
+      tb_error($sformatf(
+               "%s: packet cut with tuser @%0d and no link-down interrupt within %0d cycles",
+               name,
+               early_cut[0],
+               cut_grace
+               ));
+      void'(early_cut.pop_front());
+    end
   endfunction
 
   // Packets started just before the link came up may also go through
@@ -101,8 +118,9 @@ class kd_stream_sb;
         bytes_ok += d.size();
         return;
       end
-      if (cut && p.disrupted && prefix(d, p.data)) begin
+      if (cut && prefix(d, p.data)) begin
         void'(exp_q[dest].pop_front());
+        if (!p.disrupted) early_cut.push_back(tb_cycle);
         n_cut++;
         return;
       end
