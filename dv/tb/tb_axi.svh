@@ -613,10 +613,11 @@ class kd_axi_manager;
     foreach (late_q[k]) begin
       if (late_q[k].write == write && !late_q[k].responded) begin
         tb_error($sformatf(
-                 "%s: %s accepted while %s, answered with SLVERR after a link-down, is still open",
+                 "%s: %s accepted while %s, taken @%0d and answered with SLVERR after a link-down, is still open",
                  name,
                  channel,
-                 late_q[k].str()
+                 late_q[k].str(),
+                 late_q[k].t_issue
                  ));
         late_q = {};
         return;
