@@ -357,13 +357,16 @@ class kd_lane_model;
     end
   endfunction
 
+  // An ack moves the expected start only once the transmitter has decoded it, up to 40 cycles after
+  // it reached the pins, so a new run may start anywhere from the flit after the NAK's ack.
   function void nak_answer(int s, bit new_run);
     int newest;
     newest = newest_sent();
     for (int k = 0; k < nak_q.size(); k++) begin
       if (s == (nak_q[k].from + 1) % 1024 ||
-          (new_run && ((s - nak_q[k].from) % 1024 + 1024) % 1024 <=
-           ((newest - nak_q[k].from) % 1024 + 1024) % 1024)) begin
+          (new_run && ((s - nak_q[k].named) % 1024 + 1024) % 1024 >= 1 &&
+           ((s - nak_q[k].named) % 1024 + 1024) % 1024 <=
+           ((newest - nak_q[k].named) % 1024 + 1024) % 1024)) begin
         nak_q.delete(k);
         n_nak_checked++;
         k--;
