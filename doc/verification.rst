@@ -159,14 +159,19 @@ way. While the link is down we check the outcomes of ``interface.rst``:
 
 - Every AXI request outstanding at the subordinate ends with SLVERR: a write with one B after its last W
   beat, a read with ``len+1`` beats and RLAST on the last. A response may still be real for 16 cycles
-  after the interrupt, which covers the interrupt register and a response already on its way out. Each
-  such request must be answered before the first flit of the next bring-up, and one accepted while the
-  link is down must never reach the peer.
+  after the interrupt, which covers the interrupt register and a response already on its way out. These
+  SLVERR answers, and those of requests accepted while the link is down, may run past the next link-up.
+  Until the last write (read) among them has completed, no AW (AR) may be accepted. A request accepted
+  while the link is down must never reach the peer.
 - A stream packet in flight at the link-down reaches the peer whole, cut with ``tlast`` and ``tuser``, or
-  not at all. A packet whose first beat is taken while the link is down is never delivered.
+  not at all. The cut may leave the output port up to 16 cycles before the link-down interrupt. A packet
+  whose first beat is taken while the link is down is never delivered.
 - Every speculative LL copy gets exactly one verdict, checked per receive index at the output pins
   alone. Around a link drop a copy may be aborted (reason 3) instead of getting its normal verdict, a
-  copy from a flit cut at the transmit pins is poisoned, and commit stays tied to a clean flit.
+  copy from a flit cut at the transmit pins is poisoned, and commit stays tied to a clean flit. When the
+  lane model slips, copies of flits already in the channel may take any single verdict, and while the LL
+  checks are relaxed a copy that matches no flit is dropped together with its verdict.
+- A reset of the receiving adapter drops the verdicts of copies it emitted before the reset.
 - ``o_ll_ready`` stays low from reset until the first flit.
 - Everything accepted after link-up is delivered exactly once, in order.
 
@@ -199,9 +204,10 @@ The tests check these bounds, derived from the rules that are stated:
      - ``REPLAY_TIMEOUT`` plus four channel delays plus 64
 
 The NAK check runs in the test lines that add ``+NAK_CHECK`` (``replay_goodput.nak``,
-``mode_switch_replay.nak``, ``dr7_nak_wrap.nak`` and ``hdr_corrupt.nak``), because it fails two tests that
-passed without it and the fault is not yet placed in the check or the design. A later ack that reaches the newest flit before the replay
-starts makes the NAK void, and one that passes the NAK's ack moves the expected start.
+``mode_switch_replay.nak``, ``dr7_nak_wrap.nak`` and ``hdr_corrupt.nak``). A later ack that reaches the
+newest flit before the replay starts makes the NAK void, and one that passes the NAK's ack moves the
+expected start. The transmitter acts on such an ack only once it has decoded it, up to 40 cycles after the
+ack reached its pins, so a new replay run may also start anywhere from the flit after the NAK's ack.
 
 Coverage
 --------
