@@ -107,7 +107,8 @@ def main():
             test, run_args = futures[future]
             name, status, reason, seconds = future.result()
             seed = test["seed"] if test["seed"] is not None else run_args.seed
-            if status == "FAIL" and name in known:
+            # a failing seed listed as its own line (name.sN) counts as known too
+            if status == "FAIL" and (name in known or f"{name}.s{seed}" in known):
                 status = "KNOWN"
             results[(name, seed)] = (status, reason)
             with open(result_file, "a") as handle:
