@@ -591,13 +591,11 @@ class kd_axi_manager;
     foreach (cut_q[k]) if (!cut_q[k].responded) late_q.push_back(cut_q[k]);
     foreach (b_wait[i])
     foreach (b_wait[i][k])
-    if (!b_wait[i][k].cut && b_wait[i][k].issued_down &&
-        b_wait[i][k].t_issue + UP_EDGE < tb_cycle)
+    if (!b_wait[i][k].cut && b_wait[i][k].issued_down && b_wait[i][k].t_issue + UP_EDGE < tb_cycle)
       late_q.push_back(b_wait[i][k]);
     foreach (r_wait[i])
     foreach (r_wait[i][k])
-    if (!r_wait[i][k].cut && r_wait[i][k].issued_down &&
-        r_wait[i][k].t_issue + UP_EDGE < tb_cycle)
+    if (!r_wait[i][k].cut && r_wait[i][k].issued_down && r_wait[i][k].t_issue + UP_EDGE < tb_cycle)
       late_q.push_back(r_wait[i][k]);
     if (late_q.size() > 0)
       tb_note($sformatf(
