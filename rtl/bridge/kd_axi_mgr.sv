@@ -184,7 +184,7 @@ module kd_axi_mgr
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_rresp_valid = rresp_line_valid && !i_link_down && i_rst_n;
+  assign o_rresp_valid = rresp_line_valid && !i_link_down;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -348,7 +348,7 @@ module kd_axi_mgr
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_wresp_valid = wresp_line_valid && !i_link_down && i_rst_n;
+  assign o_wresp_valid = wresp_line_valid && !i_link_down;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

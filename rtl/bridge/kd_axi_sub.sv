@@ -135,7 +135,7 @@ module kd_axi_sub
 
   // A line not yet taken at link-down is withdrawn; the transmit queue drops it.
   logic rreq_line_valid;
-  assign o_rreq_valid = rreq_line_valid && !i_link_down && i_rst_n;
+  assign o_rreq_valid = rreq_line_valid && !i_link_down;
 
   // verilator lint_off PINCONNECTEMPTY
   // One of the two room outputs is used.
@@ -403,7 +403,7 @@ module kd_axi_sub
   end
 
   logic wreq_line_valid;
-  assign o_wreq_valid = wreq_line_valid && !i_link_down && i_rst_n;
+  assign o_wreq_valid = wreq_line_valid && !i_link_down;
 
   // verilator lint_off PINCONNECTEMPTY
   // One of the two room outputs is used.

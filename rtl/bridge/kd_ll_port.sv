@@ -86,7 +86,7 @@ module kd_ll_port
   // first cycle of link-up is sent. A message taken in the cycle the link goes down has left.
   assign o_ll_ready = port_en && !hold_valid_r && !i_tx_block && !i_link_down;
   assign ll_accept = i_ll_valid && o_ll_ready;
-  assign o_tx_valid = hold_valid_r && i_rst_n;
+  assign o_tx_valid = hold_valid_r;
   assign flush = i_link_down && hold_valid_r && !i_tx_take;
 
   always_ff @(posedge i_clk) begin

@@ -100,7 +100,7 @@ module kd_stream
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      o_tx_valid[c] = i_rst_n && !in_empty && !head_drop && (head_dest == CH_W'(c));
+      o_tx_valid[c] = !in_empty && !head_drop && (head_dest == CH_W'(c));
       o_tx_line[c].som = !mid_r[c];
       o_tx_line[c].eom = head_last;
       o_tx_line[c].bytes = 6'(head_bytes - 1'b1);
