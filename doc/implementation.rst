@@ -111,3 +111,90 @@ data without a reset, with a reason each. They are sampled and counted but do no
 
 Icarus ignores the specify blocks of the cell models, so the run is zero-delay. It checks reset and X
 propagation through the mapped logic, not timing. The macro models hold X until written.
+
+Synthesis results
+-----------------
+
+Slow corner, ideal clock, before placement. Slack is the worst setup slack, and the worst path is given with
+its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells (macros)
+     - area (um2)
+     - worst slack (ps)
+     - worst path (levels)
+   * - ``kd_rs_dec``
+     - 208,160 (8 ``fakeregfile_64x64``, 6 ``fakeregfile_32x46``)
+     - 28,034.7
+     - +447.6
+     - ``g_fast[0].u_fast/c_log_y2_r[0]`` to ``o_status[315]`` (32)
+   * - ``kd_link_rx``
+     - 397,597 (54 ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``)
+     - 68,691.6
+     - +496.4
+     - ``i_dec_status[287]`` to ``u_crc_fix/term_r[55]`` (19)
+   * - ``kd_regs``
+     - 6,333
+     - 924.7
+     - +571.3
+     - ``i_rst_n`` to ``o_pready`` (5)
+
+The timing report also gives the worst slack of the endpoints inside each first-level instance. For the
+decoder, on the netlist of the run above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance of ``kd_rs_dec``
+     - worst slack (ps)
+   * - status arbiter and capture (top level)
+     - +447.6
+   * - ``u_flitbuf``
+     - +451.7
+   * - ``u_syndrome``
+     - +710.2
+   * - ``u_bm``
+     - +801.0
+   * - ``g_fast[0].u_fast``, ``g_fast[1].u_fast``
+     - +811.3, +845.7
+   * - ``u_chien``
+     - +965.9
+   * - ``u_forney``
+     - +1,081.8
+
+The worst decoder paths start at the log registers of the fast path and end in the status register or the
+solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` the worst paths run from the
+decoder status through the CRC correction table to the term register.
+
+Gate-level results
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - netlist
+     - control outputs
+     - result
+   * - ``kd_regs``
+     - ``make synth UNIT=kd_regs``
+     - all 12 outputs
+     - every bit known in the last two reset cycles and the 64 after
+   * - ``kd_rs_dec``
+     - ``make synth UNIT=kd_rs_dec``
+     - ``o_status_valid``, ``o_beat_valid``, ``o_idle``
+     - known; the four qualified data outputs hold X until a flit arrives
+   * - ``kd_link_rx``
+     - ``make synth UNIT=kd_link_rx``
+     - the 15 valid, event, local ack, freed count and idle outputs
+     - known; the 15 qualified data outputs hold X
+   * - ``kd_tx_fec``
+     - synthesis step of ``make pnr UNIT=kd_tx_fec``
+     - ``o_beat_valid``
+     - known; the three qualified data outputs hold X
+
+Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist was passed with ``KD_NETLIST``
+because it came from the layout run.
