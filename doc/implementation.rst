@@ -21,17 +21,25 @@ Running the flow
    * - ``make pnr UNIT=<module>``
      - ORFS from synthesis through detailed route, then the sign-off check below
      - ``build/pnr/<module>/``: ``flow.log``, ``check.rpt``, ORFS logs and reports
+   * - ``make synth UNIT=<unit> FROM=<module>``
+     - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``
+     - ``build/synth/<unit>/timing_in_<module>.rpt``
    * - ``make gatesim UNIT=<module>``
      - the netlist of ``make synth`` in Icarus from X through reset
      - ``build/gatesim/<module>/``: ``tb.v``, ``sim.log``
 
 ``UNIT`` defaults to ``kd_adapter``. ``NUM_CORES`` sets the threads of the tools and defaults to ``nproc``.
-Every script starts from an empty build folder, so each figure comes from a complete run.
+Synthesis and layout start from an empty build folder, so each figure comes from a complete run.
+``KD_NETLIST`` points ``make gatesim`` at another netlist, such as the one a layout run wrote.
 
 The synthesis timing is taken before placement, with an ideal clock and no wire load. It prints the cell
-count, the area, the worst setup slack and the five worst endpoints with their logic depth (cells between
-the launching register or port and the endpoint, buffers included). Its hold figure means nothing before
-clock tree synthesis and is not used.
+count, the area, the worst setup slack, the five worst endpoints with their logic depth (cells between the
+launching register or port and the endpoint, buffers included) and the worst slack of the endpoints in each
+first-level instance. Its hold figure means nothing before clock tree synthesis and is not used.
+
+The hierarchical netlist keeps one module per instance, so ``FROM`` times a unit as it was built inside a
+larger run, under the same constraint file and its own port delays. No path then crosses the unit's ports
+from a neighbour.
 
 ``make pnr`` passes only if every one of these holds, and a missing file or an unparsed report fails it:
 
@@ -196,5 +204,5 @@ Gate-level results
      - ``o_beat_valid``
      - known; the three qualified data outputs hold X
 
-Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist was passed with ``KD_NETLIST``
-because it came from the layout run.
+Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
+was passed with ``KD_NETLIST``.
