@@ -22,7 +22,8 @@ Running the flow
      - ORFS from synthesis through detailed route, then the sign-off check below
      - ``build/pnr/<module>/``: ``flow.log``, ``check.rpt``, ORFS logs and reports
    * - ``make synth UNIT=<unit> FROM=<module>``
-     - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``
+     - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``, or on
+       that whole netlist when the two names are equal
      - ``build/synth/<unit>/timing_in_<module>.rpt``
    * - ``make gatesim UNIT=<module>``
      - the netlist of ``make synth`` in Icarus from X through reset
@@ -35,7 +36,8 @@ Synthesis and layout start from an empty build folder, so each figure comes from
 The synthesis timing is taken before placement, with an ideal clock and no wire load. It prints the cell
 count, the area, the worst setup slack, the five worst endpoints with their logic depth (cells between the
 launching register or port and the endpoint, buffers included) and the worst slack of the endpoints in each
-first-level instance. Its hold figure means nothing before clock tree synthesis and is not used.
+instance below the top. Synthesis flattens small modules into their parent, and the cells of a flattened
+unit keep its instance name as a prefix, so they are counted with it. Its hold figure means nothing before clock tree synthesis and is not used.
 
 The hierarchical netlist keeps one module per instance, so ``FROM`` times a unit as it was built inside a
 larger run, under the same constraint file and its own port delays. No path then crosses the unit's ports
@@ -166,7 +168,7 @@ decoder, on the netlist of the run above:
      - +710.2
    * - ``u_bm``
      - +801.0
-   * - ``g_fast[0].u_fast``, ``g_fast[1].u_fast``
+   * - ``g_fast[0]``, ``g_fast[1]`` (fast path)
      - +811.3, +845.7
    * - ``u_chien``
      - +965.9

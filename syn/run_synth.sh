@@ -23,7 +23,11 @@ else
   # The hierarchical netlist keeps one module per instance, named after the unit and its instance path
   netlist=$root/build/synth/$from/results/asap7/$from/base/1_2_yosys.v
   [ -f "$netlist" ] || { echo "no netlist $netlist (run make synth UNIT=$from first)"; exit 1; }
-  top=$(grep -o "^module \\\\$unit\\\$$from\\.[^ (]*" "$netlist" | head -n 1 | sed 's/^module \\//')
+  if [ "$unit" = "$from" ]; then
+    top=$unit
+  else
+    top=$(grep -o "^module \\\\$unit\\\$$from\\.[^ (]*" "$netlist" | head -n 1 | sed 's/^module \\//')
+  fi
   [ -n "$top" ] || { echo "no instance of $unit in $netlist"; exit 1; }
   mkdir -p "$work"
   cd "$work"

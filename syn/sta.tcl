@@ -34,10 +34,19 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 5 -endpoin
 }
 
 # WORST SLACK PER INSTANCE
-# Endpoints are grouped by the first level of hierarchy; registers and outputs of the top count as top
+# Endpoints are grouped by the first instance below the top. A flattened unit keeps it as the first part
+# of its dotted cell names, so its own registers count with it.
 foreach pin [concat [all_registers -data_pins] [all_outputs]] {
   set path [split [get_full_name $pin] /]
-  set inst [expr {[llength $path] > 2 ? [lindex $path 0] : "(top)"}]
+  set first [lindex $path 0]
+  set dot [string first . $first]
+  if {$dot > 0} {
+    set inst [string range $first 0 [expr {$dot - 1}]]
+  } elseif {[llength $path] > 2} {
+    set inst $first
+  } else {
+    set inst "(top)"
+  }
   set slack [get_property $pin slack_max]
   if {![string is double -strict $slack]} { continue }
   if {![info exists worst($inst)] || $slack < $worst($inst)} { set worst($inst) $slack }
