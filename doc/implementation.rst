@@ -208,3 +208,42 @@ Gate-level results
 
 Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
 was passed with ``KD_NETLIST``.
+
+Layout results
+--------------
+
+Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - standard cells
+     - area (um2), utilization
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - router DRC
+     - result
+   * - ``kd_regs``
+     - 6,857 (32 hold buffers)
+     - 969, 42%
+     - +681.0 / +732.2
+     - +31.7 / +16.1
+     - 0
+     - pass, with a hold repair margin of 50 ps (the configuration now keeps 20 ps)
+   * - ``kd_tx_fec``
+     - 39,828 after synthesis, 41,224 after repair
+     - 6,116, 41%
+     - not reached
+     - not reached
+     - not reached
+     - fail: detailed routing did not finish
+
+The ``kd_regs`` run has not been repeated with the current hold margin.
+
+The last ``kd_tx_fec`` run met timing through global routing, with +12.0 ps of setup slack on estimated
+parasitics at the slow corner (25 endpoints at -1.4 ps before repair, all on ``o_beat``) and no hold
+violation. Its detailed routing had 2,610 violations at 30% of the first iteration and grew to 9.7 GB of
+memory within 13 minutes. The kernel then ended it for lack of memory (peak 10.4 GB) while other jobs shared
+the machine, 27 minutes into the step. An earlier run was stopped in the same step after 34 minutes. No
+router DRC, extracted slack or fast-corner figure exists for this unit.
