@@ -151,6 +151,11 @@ its logic depth. Macros are counted as cells. Every figure is from ``make synth 
      - 924.7
      - +571.3
      - ``i_rst_n`` to ``o_pready`` (5)
+   * - ``kd_adapter`` (whole design)
+     - 1,038,944
+     - 165,282.3
+     - -29.7
+     - ``i_rst_n`` to ``u_link_tx.g_class[4].u_msgq/rem0_r[5]`` (36)
 
 The timing report also gives the worst slack of the endpoints inside each first-level instance. For the
 decoder, on the netlist of the run above:
@@ -174,6 +179,47 @@ decoder, on the netlist of the run above:
      - +965.9
    * - ``u_forney``
      - +1,081.8
+
+For the whole design the same report gives, per unit instance:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance of ``kd_adapter``
+     - worst slack (ps)
+   * - ``u_link_tx``
+     - -29.7
+   * - ``u_rs_dec``
+     - +404.3
+   * - registers and outputs of the top level
+     - +409.7
+   * - ``u_link_rx``
+     - +522.7
+   * - ``u_axi_bridge``
+     - +549.0
+   * - ``u_tx_fec``
+     - +568.8
+   * - ``u_regs``
+     - +727.1
+   * - ``u_lane``
+     - +803.5
+   * - ``u_ll_port``
+     - +823.9
+   * - ``u_train``
+     - +876.0
+   * - ``u_stream``
+     - +1,101.7
+
+Synthesis flattened the glue of ``kd_link_tx`` into the top level and kept its eight ``kd_tx_msgq``,
+``kd_flit_packer`` and ``kd_retry``. Those hold 222,742 cells (including macros) and 40,091 um2. The
+``kd_link_tx`` figures come from this run and not from a synthesis of the unit alone.
+
+The whole design misses the clock at nine endpoints, all in the class queues of ``u_link_tx`` (classes 4
+to 7), by 8.5 to 29.7 ps. Each of them starts at the reset input. ``kd_ll_port`` gates its LL offer to the
+packer with ``i_rst_n`` (``o_tx_valid = hold_valid_r && i_rst_n``), so the reset input, with its port delay
+of 624.9 ps, runs through the packer's take decision into the window registers and the read enables of the
+class queue RAMs in the same cycle. The worst path from a register to a register in the whole design has
++151.4 ps (``u_link_tx.u_retry/o_rp_seq[1]`` to ``u_link_tx.g_class[4].u_msgq/rem0_r[5]``).
 
 The worst decoder paths start at the log registers of the fast path and end in the status register or the
 solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` the worst paths run from the
@@ -207,7 +253,17 @@ Gate-level results
      - known; the three qualified data outputs hold X
 
 Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
-was passed with ``KD_NETLIST``.
+was passed with ``KD_NETLIST``. The outputs that the check treats as data are listed with a reason each in
+``syn/gatesim_data.txt``. Every one of them is qualified by a valid output that was checked.
+
+Not run:
+
+- No test has run on a synthesized netlist, at the top level or in a unit testbench. The testbenches need
+  Verilator, and Verilator ignores the specify blocks of the ASAP7 flip-flop models, whose clock and data
+  reach the state only through the delayed signals of ``$setuphold``. A Verilator run would need flip-flop
+  models of our own.
+- The reset check of the whole design did not finish. Icarus ran out of memory while reading the netlist of
+  1,038,944 cells, under limits of 5 and 9.5 GB.
 
 Layout results
 --------------
