@@ -126,7 +126,9 @@ Synthesis results
 -----------------
 
 Slow corner, ideal clock, before placement. Slack is the worst setup slack, and the worst path is given with
-its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``.
+its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``. The
+per-instance slack of ``kd_rs_dec`` and the whole-design timing were taken again with ``FROM=<module>`` on the
+netlists of those runs, because the instance breakdown was added to the report after them.
 
 .. list-table::
    :header-rows: 1
@@ -157,8 +159,8 @@ its logic depth. Macros are counted as cells. Every figure is from ``make synth 
      - -29.7
      - ``i_rst_n`` to ``u_link_tx.g_class[4].u_msgq/rem0_r[5]`` (36)
 
-The timing report also gives the worst slack of the endpoints inside each first-level instance. For the
-decoder, on the netlist of the run above:
+The timing report also gives the worst slack of the endpoints inside each instance below the top. For the
+decoder:
 
 .. list-table::
    :header-rows: 1
