@@ -253,6 +253,10 @@ Gate-level results
      - synthesis step of ``make pnr UNIT=kd_tx_fec``
      - ``o_beat_valid``
      - known; the three qualified data outputs hold X
+   * - ``kd_adapter``
+     - ``make synth UNIT=kd_adapter``
+     - the 22 valid, ready, response, interrupt and link outputs and ``o_phy_tx_data``
+     - known; 39 of the 46 qualified data outputs hold X
 
 Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
 was passed with ``KD_NETLIST``. The outputs that the check treats as data are listed with a reason each in
@@ -264,8 +268,8 @@ Not run:
   Verilator, and Verilator ignores the specify blocks of the ASAP7 flip-flop models, whose clock and data
   reach the state only through the delayed signals of ``$setuphold``. A Verilator run would need flip-flop
   models of our own.
-- The reset check of the whole design did not finish. Icarus ran out of memory while reading the netlist of
-  1,038,944 cells, under limits of 5 and 9.5 GB.
+- The reset check of the whole design needs about 10 GB of memory in Icarus. It ran out of memory under
+  limits of 5 and 9.5 GB and passed under 14 GB.
 
 Layout results
 --------------
