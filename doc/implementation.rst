@@ -268,8 +268,8 @@ Not run:
   Verilator, and Verilator ignores the specify blocks of the ASAP7 flip-flop models, whose clock and data
   reach the state only through the delayed signals of ``$setuphold``. A Verilator run would need flip-flop
   models of our own.
-- The reset check of the whole design needs about 10 GB of memory in Icarus. It ran out of memory under
-  limits of 5 and 9.5 GB and passed under 14 GB.
+- The reset check of the whole design needs more than 9.5 GB of virtual memory in Icarus. It ran out of
+  memory under limits of 5 and 9.5 GB and passed under 14 GB.
 
 Layout results
 --------------
@@ -304,8 +304,8 @@ Slack after detailed route and OpenRCX extraction, propagated clock, from ``make
 The ``kd_regs`` run has not been repeated with the current hold margin.
 
 The last ``kd_tx_fec`` run met timing through global routing, with +12.0 ps of setup slack on estimated
-parasitics at the slow corner (25 endpoints at -1.4 ps before repair, all on ``o_beat``) and no hold
-violation. Its detailed routing had 2,610 violations at 30% of the first iteration and grew to 9.7 GB of
+parasitics at the slow corner (25 endpoints below the 20 ps repair margin before repair, the worst at
+``o_beat[409]`` with -1.4 ps) and no hold violation. Its detailed routing had 2,610 violations at 30% of the first iteration and grew to 9.7 GB of
 memory within 13 minutes. The kernel then ended it for lack of memory (peak 10.4 GB) while other jobs shared
 the machine, 27 minutes into the step. An earlier run was stopped in the same step after 34 minutes. No
 router DRC, extracted slack or fast-corner figure exists for this unit.
