@@ -304,8 +304,8 @@ Slack after detailed route and OpenRCX extraction, propagated clock, from ``make
 The ``kd_regs`` run has not been repeated with the current hold margin.
 
 The last ``kd_tx_fec`` run met timing through global routing, with +12.0 ps of setup slack on estimated
-parasitics at the slow corner (25 endpoints below the 20 ps repair margin before repair, the worst at
-``o_beat[409]`` with -1.4 ps) and no hold violation. Its detailed routing had 2,610 violations at 30% of the first iteration and grew to 9.7 GB of
+parasitics at the slow corner (repair found 25 setup violations, the worst -1.4 ps at ``o_beat[409]``, and
+could not reach its 20 ps margin) and no hold violation. Its detailed routing had 2,610 violations at 30% of the first iteration and grew to 9.7 GB of
 memory within 13 minutes. The kernel then ended it for lack of memory (peak 10.4 GB) while other jobs shared
 the machine, 27 minutes into the step. An earlier run was stopped in the same step after 34 minutes. No
 router DRC, extracted slack or fast-corner figure exists for this unit.
