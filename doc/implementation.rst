@@ -21,17 +21,27 @@ Running the flow
    * - ``make pnr UNIT=<module>``
      - ORFS from synthesis through detailed route, then the sign-off check below
      - ``build/pnr/<module>/``: ``flow.log``, ``check.rpt``, ORFS logs and reports
+   * - ``make synth UNIT=<unit> FROM=<module>``
+     - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``, or on
+       that whole netlist when the two names are equal
+     - ``build/synth/<unit>/timing_in_<module>.rpt``
    * - ``make gatesim UNIT=<module>``
      - the netlist of ``make synth`` in Icarus from X through reset
      - ``build/gatesim/<module>/``: ``tb.v``, ``sim.log``
 
 ``UNIT`` defaults to ``kd_adapter``. ``NUM_CORES`` sets the threads of the tools and defaults to ``nproc``.
-Every script starts from an empty build folder, so each figure comes from a complete run.
+Synthesis and layout start from an empty build folder, so each figure comes from a complete run.
+``KD_NETLIST`` points ``make gatesim`` at another netlist, such as the one a layout run wrote.
 
 The synthesis timing is taken before placement, with an ideal clock and no wire load. It prints the cell
-count, the area, the worst setup slack and the five worst endpoints with their logic depth (cells between
-the launching register or port and the endpoint, buffers included). Its hold figure means nothing before
-clock tree synthesis and is not used.
+count, the area, the worst setup slack, the five worst endpoints with their logic depth (cells between the
+launching register or port and the endpoint, buffers included) and the worst slack of the endpoints in each
+instance below the top. Synthesis flattens small modules into their parent, and the cells of a flattened
+unit keep its instance name as a prefix, so they are counted with it. Its hold figure means nothing before clock tree synthesis and is not used.
+
+The hierarchical netlist keeps one module per instance, so ``FROM`` times a unit as it was built inside a
+larger run, under the same constraint file and its own port delays. No path then crosses the unit's ports
+from a neighbour.
 
 ``make pnr`` passes only if every one of these holds, and a missing file or an unparsed report fails it:
 
@@ -111,3 +121,191 @@ data without a reset, with a reason each. They are sampled and counted but do no
 
 Icarus ignores the specify blocks of the cell models, so the run is zero-delay. It checks reset and X
 propagation through the mapped logic, not timing. The macro models hold X until written.
+
+Synthesis results
+-----------------
+
+Slow corner, ideal clock, before placement. Slack is the worst setup slack, and the worst path is given with
+its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``. The
+per-instance slack of ``kd_rs_dec`` and the whole-design timing were taken again with ``FROM=<module>`` on the
+netlists of those runs, because the instance breakdown was added to the report after them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells (macros)
+     - area (um2)
+     - worst slack (ps)
+     - worst path (levels)
+   * - ``kd_rs_dec``
+     - 208,160 (8 ``fakeregfile_64x64``, 6 ``fakeregfile_32x46``)
+     - 28,034.7
+     - +447.6
+     - ``g_fast[0].u_fast/c_log_y2_r[0]`` to ``o_status[315]`` (32)
+   * - ``kd_link_rx``
+     - 397,597 (54 ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``)
+     - 68,691.6
+     - +496.4
+     - ``i_dec_status[287]`` to ``u_crc_fix/term_r[55]`` (19)
+   * - ``kd_regs``
+     - 6,333
+     - 924.7
+     - +571.3
+     - ``i_rst_n`` to ``o_pready`` (5)
+   * - ``kd_adapter`` (whole design)
+     - 1,038,944
+     - 165,282.3
+     - -29.7
+     - ``i_rst_n`` to ``u_link_tx.g_class[4].u_msgq/rem0_r[5]`` (36)
+
+The timing report also gives the worst slack of the endpoints inside each instance below the top. For the
+decoder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance of ``kd_rs_dec``
+     - worst slack (ps)
+   * - status arbiter and capture (top level)
+     - +447.6
+   * - ``u_flitbuf``
+     - +451.7
+   * - ``u_syndrome``
+     - +710.2
+   * - ``u_bm``
+     - +801.0
+   * - ``g_fast[0]``, ``g_fast[1]`` (fast path)
+     - +811.3, +845.7
+   * - ``u_chien``
+     - +965.9
+   * - ``u_forney``
+     - +1,081.8
+
+For the whole design the same report gives, per unit instance:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance of ``kd_adapter``
+     - worst slack (ps)
+   * - ``u_link_tx``
+     - -29.7
+   * - ``u_rs_dec``
+     - +404.3
+   * - registers and outputs of the top level
+     - +409.7
+   * - ``u_link_rx``
+     - +522.7
+   * - ``u_axi_bridge``
+     - +549.0
+   * - ``u_tx_fec``
+     - +568.8
+   * - ``u_regs``
+     - +727.1
+   * - ``u_lane``
+     - +803.5
+   * - ``u_ll_port``
+     - +823.9
+   * - ``u_train``
+     - +876.0
+   * - ``u_stream``
+     - +1,101.7
+
+Synthesis flattened the glue of ``kd_link_tx`` into the top level and kept its eight ``kd_tx_msgq``,
+``kd_flit_packer`` and ``kd_retry``. Those hold 222,742 cells (including macros) and 40,091 um2. The
+``kd_link_tx`` figures come from this run and not from a synthesis of the unit alone.
+
+The whole design misses the clock at nine endpoints, all in the class queues of ``u_link_tx`` (classes 4
+to 7), by 8.5 to 29.7 ps. Each of them starts at the reset input. ``kd_ll_port`` gates its LL offer to the
+packer with ``i_rst_n`` (``o_tx_valid = hold_valid_r && i_rst_n``), so the reset input, with its port delay
+of 624.9 ps, runs through the packer's take decision into the window registers and the read enables of the
+class queue RAMs in the same cycle. The worst path from a register to a register in the whole design has
++151.4 ps (``u_link_tx.u_retry/o_rp_seq[1]`` to ``u_link_tx.g_class[4].u_msgq/rem0_r[5]``).
+
+The worst decoder paths start at the log registers of the fast path and end in the status register or the
+solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` the worst paths run from the
+decoder status through the CRC correction table to the term register.
+
+Gate-level results
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - netlist
+     - control outputs
+     - result
+   * - ``kd_regs``
+     - ``make synth UNIT=kd_regs``
+     - all 12 outputs
+     - every bit known in the last two reset cycles and the 64 after
+   * - ``kd_rs_dec``
+     - ``make synth UNIT=kd_rs_dec``
+     - ``o_status_valid``, ``o_beat_valid``, ``o_idle``
+     - known; the four qualified data outputs hold X until a flit arrives
+   * - ``kd_link_rx``
+     - ``make synth UNIT=kd_link_rx``
+     - the 15 valid, event, local ack, freed count and idle outputs
+     - known; the 15 qualified data outputs hold X
+   * - ``kd_tx_fec``
+     - synthesis step of ``make pnr UNIT=kd_tx_fec``
+     - ``o_beat_valid``
+     - known; the three qualified data outputs hold X
+   * - ``kd_adapter``
+     - ``make synth UNIT=kd_adapter``
+     - the 22 valid, ready, response, interrupt and link outputs and ``o_phy_tx_data``
+     - known; 39 of the 46 qualified data outputs hold X
+
+Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
+was passed with ``KD_NETLIST``. The outputs that the check treats as data are listed with a reason each in
+``syn/gatesim_data.txt``. Every one of them is qualified by a valid output that was checked.
+
+Not run:
+
+- No test has run on a synthesized netlist, at the top level or in a unit testbench. The testbenches need
+  Verilator, and Verilator ignores the specify blocks of the ASAP7 flip-flop models, whose clock and data
+  reach the state only through the delayed signals of ``$setuphold``. A Verilator run would need flip-flop
+  models of our own.
+- The reset check of the whole design needs more than 9.5 GB of virtual memory in Icarus. It ran out of
+  memory under limits of 5 and 9.5 GB and passed under 14 GB.
+
+Layout results
+--------------
+
+Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - standard cells
+     - area (um2), utilization
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - router DRC
+     - result
+   * - ``kd_regs``
+     - 6,857 (32 hold buffers)
+     - 969, 42%
+     - +681.0 / +732.2
+     - +31.7 / +16.1
+     - 0
+     - pass, with a hold repair margin of 50 ps (the configuration now keeps 20 ps)
+   * - ``kd_tx_fec``
+     - 39,828 after synthesis, 41,224 after repair
+     - 6,116, 41%
+     - not reached
+     - not reached
+     - not reached
+     - fail: detailed routing did not finish
+
+The ``kd_regs`` run has not been repeated with the current hold margin.
+
+The last ``kd_tx_fec`` run met timing through global routing, with +12.0 ps of setup slack on estimated
+parasitics at the slow corner (repair found 25 setup violations, the worst -1.4 ps at ``o_beat[409]``, and
+could not reach its 20 ps margin) and no hold violation. Its detailed routing had 2,610 violations at 30% of the first iteration and grew to 9.7 GB of
+memory within 13 minutes. The kernel then ended it for lack of memory (peak 10.4 GB) while other jobs shared
+the machine, 27 minutes into the step. An earlier run was stopped in the same step after 34 minutes. No
+router DRC, extracted slack or fast-corner figure exists for this unit.
