@@ -368,7 +368,11 @@ module kd_axi_mgr
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n || !$past(
       i_rst_n
-  ) |-> !o_awvalid && !o_wvalid && !o_arvalid && !o_rresp_valid && !o_wresp_valid);
+  ) |-> !o_awvalid && !o_wvalid && !o_arvalid);
+  // Valids towards the link layer may stay up in the first cycle of reset, which the link layer spends
+  // in reset too, so the reset input does not reach its logic
+  a_no_link_valid_after_reset :
+  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !o_rresp_valid && !o_wresp_valid);
 `endif
 
 endmodule

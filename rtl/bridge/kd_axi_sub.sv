@@ -552,9 +552,11 @@ module kd_axi_sub
       i_rst_n
   ) |-> !o_awready && !o_wready && !o_arready && !o_rresp_ready && !o_wresp_ready);
   a_no_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n || !$past(
-      i_rst_n
-  ) |-> !o_rvalid && !o_bvalid && !o_wreq_valid && !o_rreq_valid);
+  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_rvalid && !o_bvalid);
+  // Valids towards the link layer may stay up in the first cycle of reset, which the link layer spends
+  // in reset too, so the reset input does not reach its logic
+  a_no_link_valid_after_reset :
+  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !o_wreq_valid && !o_rreq_valid);
   // New requests wait for the drain, and the drain of reads has no gap between entries
   a_drain_holds_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_drain_r |-> !o_arready);

@@ -399,9 +399,11 @@ module kd_ll_port
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_ll_ready && !o_fc_ready);
   a_no_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n || !$past(
-      i_rst_n
-  ) |-> !o_llo_valid && !o_llv_valid && !o_tx_valid);
+  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_llo_valid && !o_llv_valid);
+  // Valids towards the link layer may stay up in the first cycle of reset, which the link layer spends
+  // in reset too, so the reset input does not reach its logic
+  a_no_link_valid_after_reset :
+  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !o_tx_valid);
   a_take_only_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_take |-> hold_valid_r);
   a_tap_after_copy :
