@@ -68,6 +68,7 @@ module kd_pack_offer
       logic [2:0] budget;
       logic [6:0] stop;
       logic [2:0] end_lines;
+      logic [2:0] start_lines;
       logic [7:0] next_credit;
       logic [7:0] next_credit_words;
       logic [MSG_WORDS_W-1:0] next_queued;
@@ -85,17 +86,17 @@ module kd_pack_offer
       offer[c].som = !i_mid[c];
       offer[c].bytes = i_desc0[c].bytes;
 
-      // The message after it, once the current one ends in this flit. Its credit is taken as if
-      // the current message started four more lines, the most an offer of 63 words can start, so
-      // that it does not wait for the exact count; its budget is found for every count of lines
-      // the current message could end with.
-      next_credit = (i_credit[c] >= 8'd4) ? i_credit[c] - 8'd4 : 8'd0;
+      // The message after it, once the current one ends in this flit. The rest of the current
+      // message is then all in the offer, so the lines it starts are known exactly and the next
+      // message gets the credit left after them.
+      stop = 7'(offset) + 7'(queued[5:0]);
+      end_lines = 3'((stop + 7'd15) >> 4);
+      start_lines = end_lines - 3'(offset != 4'd0);
+      next_credit = (i_credit[c] >= 8'(start_lines)) ? i_credit[c] - 8'(start_lines) : 8'd0;
       next_credit_words = (next_credit >= 8'd15) ? 8'hFF : 8'({next_credit[3:0], 4'd0});
       next_queued = i_desc1[c].exists ? i_desc1[c].words : '0;
       offer[c].next_bound = bound_offer(next_queued, i_desc1[c].done, next_credit_words);
       for (int k = 0; k <= 4; k++) next_by_budget[k] = line_offer(offer[c].next_bound, 4'd0, 3'(k));
-      stop = 7'(offset) + 7'(queued[5:0]);
-      end_lines = 3'((stop + 7'd15) >> 4);
       offer[c].next_cur = (end_lines <= budget) ? next_by_budget[budget-end_lines] : '0;
       offer[c].next_fresh = offer[c].next_cur;
       offer[c].next_bytes = i_desc1[c].bytes;

@@ -63,6 +63,9 @@ module kd_pack_plan
   logic restart_pre;
   logic restart_ll_pre;
   logic restart_pre_r;
+  logic empty_pass;
+
+  assign empty_pass = pass_run_r && !restart && (pass_beat_r == 2'd1);
 
   assign restart = restart_pre_r && i_plan_en && !init_r;
 
@@ -71,8 +74,11 @@ module kd_pack_plan
     restart_cnt_nxt = i_consume ? (i_consume_x8 ? 3'd4 : 3'd0) :
         ((restart_cnt_r != 3'd0) ? restart_cnt_r - 3'd1 : 3'd0);
     run_nxt = !init_r && (restart || (pass_run_r && pass_beat_r != 2'd3));
+    // A pass whose first bulk beat placed nothing starts again at once rather than after its
+    // last beat, so that it costs at most one idle flit.
     restart_pre = i_init ? 1'b0 :
-        (consumed_nxt ? (restart_cnt_nxt == 3'd0) : (!run_nxt && !(var_r.has_bulk && !restart)));
+        (consumed_nxt ? (restart_cnt_nxt == 3'd0) :
+         ((!run_nxt || empty_pass) && !(var_r.has_bulk && !restart)));
     restart_ll_pre = consumed_nxt && (i_consume ? i_consume_ll : take_ll_r);
     if (init_r) begin
       restart_pre = 1'b0;
@@ -213,13 +219,19 @@ module kd_pack_plan
       .o_offer(ref_offer)
   );
 
+  // The bookkeeping takes a peer count in the cycle it arrives, so that the credit reaches the
+  // offers a cycle sooner.
+  logic [NC-1:0][CREDIT_W-1:0] freed_nxt;
+
+  always_comb begin
+    freed_nxt = freed_r;
+    if (i_peer_credit_valid) freed_nxt[i_peer_credit_class] = i_peer_credit_count;
+    if (init_r) freed_nxt = '0;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      freed_r <= '0;
-    end else begin
-      if (i_peer_credit_valid) freed_r[i_peer_credit_class] <= i_peer_credit_count;
-      if (init_r) freed_r <= '0;
-    end
+    if (!i_rst_n) freed_r <= '0;
+    else freed_r <= freed_nxt;
   end
 
   // VARIANTS
@@ -272,7 +284,7 @@ module kd_pack_plan
       .i_ref       (ref_offer),
       .i_ref_ok    ('1),
       .i_weights   (i_wrr_weights),
-      .i_freed     (freed_r),
+      .i_freed     (freed_nxt),
       .o_next      (next)
   );
 
@@ -292,7 +304,7 @@ module kd_pack_plan
       .i_ref       (ref_offer),
       .i_ref_ok    (~(var_r.touched | var_ll_r.touched)),
       .i_weights   (i_wrr_weights),
-      .i_freed     (freed_r),
+      .i_freed     (freed_nxt),
       .o_next      (next_ll)
   );
 
