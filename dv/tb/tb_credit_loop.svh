@@ -1,11 +1,23 @@
 // CREDIT LOOP AND SLOT SPACE PROBES
 // Included in tb_top. Follows the receive lines of stream channel 0 (class 4) from A to B and back
-// as credit, and sorts the slot space of A's flits. kd_tests::probe_phase selects the window:
-// 1 the loop, 2 the slot space, 3 prints both.
+// as credit, sorts the slot space of A's flits and says what cut the planner's offer of the class.
+// kd_tests::probe_phase selects the window: 1 one channel, 2 four channels, 3 prints both.
 localparam int CL_CLASS = 4;
 localparam int CL_LINES = 1 << 17;
 localparam int CL_STAGES = 9;
 localparam int CL_SLOT_WORDS = 54;  // words 1 to 54 at 16 parity
+
+// What held the first segment of class 4 in a pass below the room of the flit
+typedef enum int {
+  PL_FULL,
+  PL_MSG_END,
+  PL_QUEUE,
+  PL_CREDIT_STALE,
+  PL_CREDIT,
+  PL_LINES,
+  PL_EMPTY,
+  PL_KINDS
+} cl_limit_e;
 
 typedef enum int {
   SP_DATA,
@@ -31,9 +43,41 @@ int cl_pend_seq[64];
 int cl_pend_count;
 int cl_nocredit_cycles;
 int cl_window_cycles;
-longint cl_space[SP_KINDS];
-int cl_flits[2];
-int cl_slot_cycles;
+longint cl_space[2][SP_KINDS];  // per window
+int cl_flits[2][2];  // per window: other and payload flits
+int cl_slot_cycles[2];
+int cl_hist[2][15];  // per window: payload flits by stream data words, in steps of four
+int cl_limit[PL_KINDS];
+longint cl_limit_short[PL_KINDS];  // words below the room
+int cl_low_credit_cycles;  // planner credit of the class below the four lines of a full flit
+longint cl_credit_sum;
+int cl_passes;
+
+// Sorts one pass by what held the offer of the class below the room of the flit
+function automatic void cl_pass(kd_ltx_pkg::kd_class_offer_t offer, logic [5:0] reach,
+                                logic [kd_ltx_pkg::MSG_WORDS_W-1:0] pos, kd_ltx_pkg::kd_msg_desc_t desc,
+                                logic [7:0] credit);
+  int words;
+  int room;
+  int queued;
+  int credit_words;
+  cl_limit_e why;
+  words = int'(offer.cur.words);
+  room = int'(reach);
+  queued = desc.exists ? int'(desc.words) - int'(pos) : 0;
+  credit_words = 16 * int'(credit) + ((pos[3:0] != 0) ? 16 - int'(pos[3:0]) : 0);
+  cl_passes++;
+  cl_credit_sum += longint'(credit);
+  if (words == 0) why = PL_EMPTY;
+  else if (words >= room) why = PL_FULL;
+  else if (offer.cur.eom) why = PL_MSG_END;
+  else if (queued <= words) why = PL_QUEUE;
+  else if (int'(offer.bound.words) <= words && credit_words > words) why = PL_CREDIT_STALE;
+  else if (int'(offer.bound.words) <= words) why = PL_CREDIT;
+  else why = PL_LINES;
+  cl_limit[why]++;
+  if (words < room) cl_limit_short[why] += longint'(room - words);
+endfunction
 
 // One stage reached by the lines up to a new unwrapped count
 function automatic void cl_reach(int stage, int count);
@@ -115,11 +159,14 @@ function automatic void cl_flit_a(kd_tb_pkg::kd_flit f, longint start);
     cl_seq_first[seq] = first_line;
     cl_seq_last[seq]  = cl_count[1];
   end
-  if (cl_phase_r == 2) begin
-    cl_flits[ftype == kd_tb_pkg::FT_PAYLOAD]++;
-    if (ftype != kd_tb_pkg::FT_PAYLOAD) cl_space[SP_IDLE_CTRL] += 4 * CL_SLOT_WORDS;
-    else if (stream_words == 0) cl_space[SP_NO_STREAM] += 4 * CL_SLOT_WORDS;
-    else foreach (space[k]) cl_space[k] += space[k];
+  if (cl_phase_r == 1 || cl_phase_r == 2) begin
+    int w;
+    w = cl_phase_r - 1;
+    cl_flits[w][ftype == kd_tb_pkg::FT_PAYLOAD]++;
+    if (ftype != kd_tb_pkg::FT_PAYLOAD) cl_space[w][SP_IDLE_CTRL] += 4 * CL_SLOT_WORDS;
+    else if (stream_words == 0) cl_space[w][SP_NO_STREAM] += 4 * CL_SLOT_WORDS;
+    else foreach (space[k]) cl_space[w][k] += space[k];
+    if (ftype == kd_tb_pkg::FT_PAYLOAD) cl_hist[w][(stream_words > 56) ? 14 : stream_words / 4]++;
   end
 endfunction
 
@@ -138,6 +185,13 @@ function automatic void cl_clear();
   cl_sent_a = 0;
   cl_freed_b = 0;
   cl_pend_count = 0;
+  cl_low_credit_cycles = 0;
+  cl_credit_sum = 0;
+  cl_passes = 0;
+  foreach (cl_limit[k]) begin
+    cl_limit[k] = 0;
+    cl_limit_short[k] = 0;
+  end
   foreach (cl_status_fresh[k]) cl_status_fresh[k] = 0;
   foreach (cl_pend_seq[k]) cl_pend_seq[k] = -1;
 endfunction
@@ -155,12 +209,23 @@ always @(posedge clk) begin
     cl_sent_a = cl_unwrap(cl_sent_a, g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.sent[CL_CLASS]);
     cl_reach(0, cl_sent_a);
     if (cl_phase_r == 1) begin
+      int unsigned used;
+      used = 32'(8'(g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.sent[CL_CLASS] -
+                    g_side[0].u_adapter.u_link_tx.u_packer.u_plan.freed_r[CL_CLASS]));
       cl_window_cycles++;
-      if (8'(g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.sent[CL_CLASS] -
-             g_side[0].u_adapter.u_link_tx.u_packer.u_plan.freed_r[CL_CLASS]) >= 8'd127)
-        cl_nocredit_cycles++;
+      if (used >= 127) cl_nocredit_cycles++;
+      if (used > 124) cl_low_credit_cycles++;
     end
   end
+
+  // what cut the first segment of the class in each pass of the planner
+  if (cl_phase_r == 1 && g_side[0].u_adapter.u_link_tx.u_packer.u_plan.step &&
+      g_side[0].u_adapter.u_link_tx.u_packer.u_plan.first_bulk_r)
+    cl_pass(g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.offer[CL_CLASS],
+            g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.reach[CL_CLASS],
+            g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.pos[CL_CLASS],
+            g_side[0].u_adapter.u_link_tx.u_packer.i_desc0[CL_CLASS],
+            g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.credit[CL_CLASS]);
 
   // beats at the pins of both sides
   for (int s = 0; s < 2; s++) begin
@@ -177,7 +242,7 @@ always @(posedge clk) begin
       cl_in_flit[s] = 1;
       cl_cyc_n[s] = 0;
       cl_start[s] = longint'(cl_cycle);
-      if (s == 0 && cl_phase_r == 2) cl_slot_cycles += 4;
+      if (s == 0 && (cl_phase_r == 1 || cl_phase_r == 2)) cl_slot_cycles[cl_phase_r-1] += 4;
     end
     if (cl_in_flit[s] && cl_cyc_n[s] < 8) begin
       cl_cyc[s][cl_cyc_n[s]] = cl_pins[s];
@@ -287,15 +352,35 @@ function automatic void cl_print();
     $display("  %-40s %8d %8.1f %8s", stage_name[k], worst[k], (lines > 0) ? sum[k] / lines : 0.0,
              budget[k]);
   $display("  %-40s %8d %8.1f %8s", "whole loop", worst[0], (lines > 0) ? sum[0] / lines : 0.0, "150");
-  $display("  cycles with class 4 out of credit: %0d of %0d", cl_nocredit_cycles, cl_window_cycles);
+  $display("  cycles with class 4 out of credit: %0d, with less than the four lines of a full flit: %0d, of %0d",
+           cl_nocredit_cycles, cl_low_credit_cycles, cl_window_cycles);
+  $display("first segment of class 4 in the %0d planner passes of the one-channel window, mean credit %0.1f lines:",
+           cl_passes, (cl_passes > 0) ? real'(cl_credit_sum) / cl_passes : 0.0);
   begin
+    string limit_name[PL_KINDS] = '{
+        "fills the flit",
+        "message ends, next one follows",
+        "class queue holds no more",
+        "credit bound older than the credit",
+        "credit exhausted",
+        "line budget or segment rules",
+        "nothing offered, pass empty"
+    };
+    for (int k = 0; k < PL_KINDS; k++)
+      $display("  %-36s %6d passes %8d words short", limit_name[k], cl_limit[k], cl_limit_short[k]);
+  end
+  for (int w = 0; w < 2; w++) begin
     longint total;
-    total = longint'(cl_slot_cycles) / 4 * CL_SLOT_WORDS * 4;
-    $display("slot space of A's flits in the four-channel window, %0d payload and %0d other flits:",
-             cl_flits[1], cl_flits[0]);
+    string hist;
+    total = longint'(cl_slot_cycles[w]) / 4 * CL_SLOT_WORDS * 4;
+    $display("slot space of A's flits in the %s window, %0d payload and %0d other flits:",
+             (w == 0) ? "one-channel" : "four-channel", cl_flits[w][1], cl_flits[w][0]);
     for (int k = 0; k < SP_KINDS; k++) begin
-      $display("  %-36s %10d bytes %6.2f %%", label[k], cl_space[k],
-               (total > 0) ? 100.0 * real'(cl_space[k]) / real'(total) : 0.0);
+      $display("  %-36s %10d bytes %6.2f %%", label[k], cl_space[w][k],
+               (total > 0) ? 100.0 * real'(cl_space[w][k]) / real'(total) : 0.0);
     end
+    hist = "";
+    for (int k = 0; k < 15; k++) if (cl_hist[w][k] > 0) hist = {hist, $sformatf(" %0d-%0d:%0d", 4 * k, 4 * k + 3, cl_hist[w][k])};
+    $display("  payload flits by stream data words:%s", hist);
   end
 endfunction
