@@ -141,6 +141,20 @@ The stream credit loop is counted per receive line, from the cycle the packer ta
 cycle the packer holds the credit again. ``stream_goodput`` prints each stage with its worst and mean for
 stream channel 0 in the one-channel window.
 
+The loop alone does not set the goodput. The planner places a class only up to the offer that its queue,
+credit and line budget allowed when the offer was last refreshed, and a refresh lags a placement by up to
+three cycles. A flit planned in that gap carries less than the credit would allow, and a pass that finds
+nothing to place sends an idle flit. To keep this small:
+
+- the bookkeeping takes a peer credit count in the cycle it arrives;
+- the offer for the message after one that ends in the flit gets the credit left after the lines that the
+  rest of the ending message starts, counted exactly;
+- a pass whose first bulk beat placed nothing starts again at once, so an empty pass costs one idle flit
+  and not two.
+
+``stream_goodput`` also prints, for every pass of the one-channel window, what held the offer of channel 0
+below a full flit (message end, queue, credit, a credit bound older than the credit, line budget).
+
 .. list-table:: Stream credit loop at ``PHY_DLY=32``, in cycles
    :header-rows: 1
 

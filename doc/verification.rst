@@ -89,7 +89,8 @@ Top-level tests
        payload gap in recovery from errors between switches is reported against a derived bound
    * - ``stream_goodput``
      - stream goodput, 1,024-byte packets, 16 parity, errors in every codeword; prints the credit loop of
-       one channel by stage and the slot space with four
+       one channel by stage, what held the planner's offer of that channel below a full flit, and the
+       slot space of both windows
      - at least 97% of 207.36 Gb/s, zero replays
    * - ``replay_goodput``
      - one uncorrectable flit per 1,000, 8 parity, ``PHY_DLY=32``
