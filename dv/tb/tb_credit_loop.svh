@@ -76,7 +76,9 @@ function automatic void cl_pass(kd_ltx_pkg::kd_class_offer_t offer, logic [5:0] 
   else if (int'(offer.bound.words) <= words) why = PL_CREDIT;
   else why = PL_LINES;
   cl_limit[why]++;
-  if (words < room) cl_limit_short[why] += longint'(room - words);
+  // after a message end the next message fills the flit when its offer covers the beat, otherwise
+  // the flit is padded, which the histogram of stream words shows
+  if (words < room && why != PL_MSG_END) cl_limit_short[why] += longint'(room - words);
 endfunction
 
 // One stage reached by the lines up to a new unwrapped count
@@ -170,10 +172,13 @@ function automatic void cl_flit_a(kd_tb_pkg::kd_flit f, longint start);
   end
 endfunction
 
-function automatic void cl_flit_b(kd_tb_pkg::kd_flit f);
+// The header left with the first beat, before the flit is complete here
+function automatic void cl_flit_b(kd_tb_pkg::kd_flit f, longint start);
+  int count;
   if (f.credit_class() != CL_CLASS) return;
-  cl_credit_b = cl_unwrap(cl_credit_b, 8'(f.credit_count()));
-  cl_reach(6, cl_credit_b);
+  count = cl_unwrap(cl_credit_b, 8'(f.credit_count()));
+  if (count > cl_credit_b) cl_set(6, cl_credit_b, count, start);
+  cl_credit_b = count;
 endfunction
 
 function automatic void cl_clear();
@@ -235,7 +240,7 @@ always @(posedge clk) begin
       kd_tb_pkg::flit_assemble(f, cl_cyc[s], 0);
       f.fec = 2;
       if (s == 0) cl_flit_a(f, cl_start[s]);
-      else cl_flit_b(f);
+      else cl_flit_b(f, cl_start[s]);
       cl_in_flit[s] = 0;
     end
     if (cl_flit_start[s]) begin
@@ -359,7 +364,7 @@ function automatic void cl_print();
   begin
     string limit_name[PL_KINDS] = '{
         "fills the flit",
-        "message ends, next one follows",
+        "message ends in the flit",
         "class queue holds no more",
         "credit bound older than the credit",
         "credit exhausted",
