@@ -146,10 +146,10 @@ credit and line budget allowed when the offer was last refreshed, and a refresh 
 three cycles. A flit planned in that gap carries less than the credit would allow, and a pass that finds
 nothing to place sends an idle flit. To keep this small:
 
-- the bookkeeping takes a peer credit count in the cycle it arrives;
-- the offer for the message after one that ends in the flit gets the credit left after the lines that the
-  rest of the ending message starts, counted exactly;
-- a pass whose first bulk beat placed nothing starts again at once, so an empty pass costs one idle flit
+- The bookkeeping takes a peer credit count in the cycle it arrives.
+- The offer for the message after one that ends in the flit gets the credit left after the lines that the
+  rest of the ending message starts, counted exactly.
+- A pass whose first bulk beat placed nothing starts again at once, so an empty pass costs one idle flit
   and not two.
 
 ``stream_goodput`` also prints, for every pass of the one-channel window, what held the offer of channel 0
