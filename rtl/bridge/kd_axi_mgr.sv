@@ -370,9 +370,13 @@ module kd_axi_mgr
       i_rst_n
   ) |-> !o_awvalid && !o_wvalid && !o_arvalid);
   // Valids towards the link layer may stay up in the first cycle of reset, which the link layer spends
-  // in reset too, so the reset input does not reach its logic
+  // in reset too, so the reset input does not reach its logic. The flag skips the first edge of a run,
+  // before any register has seen reset.
+  bit reset_edge_seen;
+  initial reset_edge_seen = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) reset_edge_seen <= 1'b1;
   a_no_link_valid_after_reset :
-  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !o_rresp_valid && !o_wresp_valid);
+  assert property (@(posedge i_clk) reset_edge_seen && !$past(i_rst_n) |-> !o_rresp_valid && !o_wresp_valid);
 `endif
 
 endmodule

@@ -554,9 +554,13 @@ module kd_axi_sub
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_rvalid && !o_bvalid);
   // Valids towards the link layer may stay up in the first cycle of reset, which the link layer spends
-  // in reset too, so the reset input does not reach its logic
+  // in reset too, so the reset input does not reach its logic. The flag skips the first edge of a run,
+  // before any register has seen reset.
+  bit reset_edge_seen;
+  initial reset_edge_seen = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) reset_edge_seen <= 1'b1;
   a_no_link_valid_after_reset :
-  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !o_wreq_valid && !o_rreq_valid);
+  assert property (@(posedge i_clk) reset_edge_seen && !$past(i_rst_n) |-> !o_wreq_valid && !o_rreq_valid);
   // New requests wait for the drain, and the drain of reads has no gap between entries
   a_drain_holds_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_drain_r |-> !o_arready);

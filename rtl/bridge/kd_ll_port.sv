@@ -401,9 +401,13 @@ module kd_ll_port
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_llo_valid && !o_llv_valid);
   // Valids towards the link layer may stay up in the first cycle of reset, which the link layer spends
-  // in reset too, so the reset input does not reach its logic
+  // in reset too, so the reset input does not reach its logic. The flag skips the first edge of a run,
+  // before any register has seen reset.
+  bit reset_edge_seen;
+  initial reset_edge_seen = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) reset_edge_seen <= 1'b1;
   a_no_link_valid_after_reset :
-  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !o_tx_valid);
+  assert property (@(posedge i_clk) reset_edge_seen && !$past(i_rst_n) |-> !o_tx_valid);
   a_take_only_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_take |-> hold_valid_r);
   a_tap_after_copy :

@@ -270,9 +270,13 @@ module kd_stream
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_m_axis_tvalid);
   // Valids towards the link layer may stay up in the first cycle of reset, which the link layer spends
-  // in reset too, so the reset input does not reach its logic
+  // in reset too, so the reset input does not reach its logic. The flag skips the first edge of a run,
+  // before any register has seen reset.
+  bit reset_edge_seen;
+  initial reset_edge_seen = 1'b0;
+  always @(posedge i_clk) if (!i_rst_n) reset_edge_seen <= 1'b1;
   a_no_link_valid_after_reset :
-  assert property (@(posedge i_clk) !$past(i_rst_n) |-> (o_tx_valid == '0));
+  assert property (@(posedge i_clk) reset_edge_seen && !$past(i_rst_n) |-> (o_tx_valid == '0));
   a_one_tx_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_tx_valid));
   for (genvar c = 0; c < CHANNELS; c++) begin : g_line_assert

@@ -438,9 +438,11 @@ module tb_bridge_axi;
     if (reset_edges > 0 && (!i_rst_n || !rst_seen)) begin
       if (s_awready || s_wready || s_arready || m_rready || m_bready || (rx_ready != '0))
         fail("ready high in reset or the first cycle after");
-      if (s_rvalid || s_bvalid || m_awvalid || m_wvalid || m_arvalid || (tx_valid != '0))
+      if (s_rvalid || s_bvalid || m_awvalid || m_wvalid || m_arvalid)
         fail("valid high in reset or the first cycle after");
     end
+    // valids towards the link layer are low from the second edge in reset
+    if (reset_edges > 0 && !rst_seen && (tx_valid != '0)) fail("link valid high after an edge in reset");
     rst_seen = i_rst_n;
     if (!i_rst_n) reset_edges++;
     if (i_rst_n) begin

@@ -237,8 +237,10 @@ module tb_bridge_ll;
     cycle++;
     if (reset_edges > 0 && (!i_rst_n || !rst_seen)) begin
       if (ll_ready || fc_ready) fail("ready high in reset or the first cycle after");
-      if (llo_valid || llv_valid || tx_valid) fail("valid high in reset or the first cycle after");
+      if (llo_valid || llv_valid) fail("valid high in reset or the first cycle after");
     end
+    // valids towards the link layer are low from the second edge in reset
+    if (reset_edges > 0 && !rst_seen && (tx_valid)) fail("link valid high after an edge in reset");
     rst_seen = i_rst_n;
     if (!i_rst_n) reset_edges++;
     if (i_rst_n) begin

@@ -188,8 +188,10 @@ module tb_bridge_stream;
     cycle++;
     if (reset_edges > 0 && (!i_rst_n || !rst_seen)) begin
       if (s_tready || rx_ready != '0) fail("ready high in reset or the first cycle after");
-      if (m_tvalid || tx_valid != '0) fail("valid high in reset or the first cycle after");
+      if (m_tvalid) fail("valid high in reset or the first cycle after");
     end
+    // valids towards the link layer are low from the second edge in reset
+    if (reset_edges > 0 && !rst_seen && (tx_valid != '0)) fail("link valid high after an edge in reset");
     rst_seen = i_rst_n;
     if (!i_rst_n) reset_edges++;
     since_up = i_link_down ? 0 : since_up + 1;
