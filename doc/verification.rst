@@ -63,10 +63,14 @@ Unit tests
      - bring-up with skew, reversal and a stuck lane in both widths; every register, W1C, counters, an
        access in the first cycle after reset; in every ``lane_train`` test, the CRC-8 of each sideband
        message sent and that payload bits its type does not define are zero
-   * - ``link_tx_wrr``
+   * - ``link_tx_wrr``, ``link_tx_wrr_ratio``
      - ``kd_flit_packer``
-     - weighted round robin shares of saturated classes against their weights, for seven sets of
-       classes, weights and message sizes, within 10% of each share
+     - weighted round robin shares of saturated classes against their weights, within 10% of each share.
+       The specification names weights without a share rule, so we read a weight as the share of a
+       saturated class. ``link_tx_wrr`` runs every class active (weights 0 to 7, and equal weights with
+       messages of 64 to 1,024 bytes) and four classes with weights 8, 4, 2 and 1; ``link_tx_wrr_ratio``
+       runs a light class after idle or heavier classes (weights 1 against 15, 2, 4 and 8 on three classes,
+       and others)
 
 Top-level tests
 ---------------
