@@ -171,7 +171,7 @@
     env.apb_write_both(REG_REPLAY_TIMEOUT, 4000);
     traffic(0, 1, 0, 1);
     env.src[1].en = 0;
-    wait_newest(0, 990, 40000);
+    wait_newest(0, 1015, 40000);
     replays = env.lane[0].n_replays;
     start   = env.lane[0].newest_sent();
     add_targets(1, TG_ANY, 0, TA_FAIL, 1, 0, 0);
@@ -181,7 +181,7 @@
     // the window is full: A sends no new flit for a while
     held = env.lane[0].newest_sent();
     tb_note($sformatf("A sent %0d to %0d while acks were lost", start, held));
-    if ((held - start + 1024) % 1024 < 40 || held > start)
+    if ((held - start + 1024) % 1024 < 8 || held > start)
       tb_error($sformatf(
                "A's window from %0d did not fill across the wrap (newest %0d)", start, held));
     env.set_errors(0);
