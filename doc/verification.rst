@@ -182,7 +182,8 @@ the timing instead, as noted, and does not show that the exact cycle was reached
      - one NAK in the episode; A replays once, by timeout, from the failed flit; ``CNT_REPLAY`` is 1
        and there is no retrain
    * - ``retry_full_window_wrap``
-     - from sequence 1015 every flit from B to A fails for 100 slots, ``REPLAY_TIMEOUT`` 4,000
+     - AXI and stream traffic from A; from sequence 1015 every flit from B to A fails for 100 slots,
+       ``REPLAY_TIMEOUT`` 4,000
      - A fills its window across the wrap and stops, then resumes without a replay once acks return;
        ``CNT_BAD_ACK`` stays 0
    * - ``retry_ack_passes_pointer``

@@ -169,8 +169,11 @@
     setup(0);
     env.bring_up(0, 0);
     env.apb_write_both(REG_REPLAY_TIMEOUT, 4000);
-    traffic(0, 1, 0, 1);
+    // AXI and stream from A, so that credit outlasts the window while credit reports are lost
+    traffic(1, 1, 0, 1);
     env.src[1].en = 0;
+    env.mgr[1].wr_en = 0;
+    env.mgr[1].rd_en = 0;
     wait_newest(0, 1015, 40000);
     replays = env.lane[0].n_replays;
     start   = env.lane[0].newest_sent();
