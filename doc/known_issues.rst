@@ -17,76 +17,61 @@ Failing tests and missed targets
    * - item
      - reason
    * - ``stream_goodput``
-     - Stream only, 1,024-byte packets, 16 parity, errors in every codeword, ``PHY_DLY=32``: 90.8% of
-       207.36 Gb/s with one channel and 96.99% with four, against 97% on both, with zero replays. Before the
-       packer was pipelined and the receive buffer freed a line at its read, the figures were 92.5% and 96.3%.
-       The packer alone fills 97.8% of the slot space with one channel (``link_tx_packer_1ch``). The test now
-       prints the credit loop by stage and where the slot space goes (``dv/tb/tb_credit_loop.svh``), but that
-       breakdown has not been read yet, so the loss with one channel is not located. Two attempts were made
-       at the target, the second one this round.
+     - Stream only, 1,024-byte packets, 16 parity, errors in every codeword, ``PHY_DLY=32``: 92.56% of
+       207.36 Gb/s with one channel against 97%. Four channels reach 97.96%. With one channel the link is
+       bound by credit: the loop of a receive line averages 153 cycles (worst 158) against the 144 of the
+       budget table, and the excess lies in the receive path, between the decoder status and the write into
+       the receive buffer (11.7 cycles against 2) and in the peer header check (68 against 63). That leaves
+       the planner about 3 cycles on average to use returned credit, where it needs about 11. Three attempts
+       were made (the last moved the figures from 90.8% and 96.99%), so the miss stands at its best figure
+       and the next step is a shorter receive path. The stage printout is in ``dv/tb/tb_credit_loop.svh``.
    * - ``ll_cut_x8``
-     - The LL latency requirement is 14 cycles and names no width. At x8 the flit slot is 8 cycles and beat 0
-       takes two, and the test measures 18 cycles.
-   * - ``reset_a_mid_traffic.s3``
-     - At seed 3 (cycle 5733) the LL output of A reuses receive index 13 after A's reset, while the B to A
-       scoreboard still holds the copy with that index from before the reset. Whether the reset must clear
-       the scoreboard or the LL port must keep indices apart across its reset is not settled.
-   * - ``peer_restart``, ``reset_first_access``, ``link_disable_a``, ``link_disable_b``
-     - The scoreboard requires every AXI read outstanding at a link-down to be answered with SLVERR before
-       the next bring-up, and some long reads are not (``peer_restart`` at cycle 5460, outstanding since the
-       link-down at 4569). In ``link_disable_a`` and ``link_disable_b`` a stream packet cut at the link-down
-       also arrives short without the expected ending. ``interface.rst`` says SLVERR answers continue "until
-       link-up", so the bound is the testbench's reading, and the specification has to state it.
-   * - Lost flit alignment with FEC off
-     - The lane layer counts only uncorrectable flits, so with FEC off a lost alignment is found only through
-       the replay limit. A rule that also counts flits failing their CRC after correction was built and taken
-       out: ``dr6_lost_credit`` and ``lost_ack_timeout`` corrupt long runs of flits, retrained under it, and
-       after the retrains the lane model saw messages of A starting before the last one ended (cycle 3051 of
-       ``lost_ack_timeout``). That points at a fault in the replay after a retrain that these tests did not
-       reach before, and it has not been located. ``lane_train_align_lost_off`` tests the withdrawn rule and
-       fails; ``lane_train_align_lost_p16`` passes, because with 16 parity the slipped flits are
-       uncorrectable.
-   * - ``align_lost_fec0``, ``align_lost_fec16``
-     - After the lane model slips every lane by one cycle, speculative LL copies of the flits around the slip
-       carry other tags and verdicts than the scoreboard expects (cycles 3366 and 3369). The rules for LL
-       copies of flits read across a slip are not written in ``interface.rst``. With 16 parity the retrain
-       starts 54 cycles after the slip.
-   * - ``replay_goodput.nak``, ``mode_switch_replay.nak``
-     - With ``+NAK_CHECK`` the testbench requires every valid NAK to be answered by a replay from the flit
-       after its ack within 128 cycles. In both tests a NAK is not answered that way (``replay_goodput``
-       cycle 32627, NAK naming 650). Whether the check's handling of acks that arrive before the replay is
-       right has not been settled. The same tests without the check pass.
+     - 18 cycles at x8 against the 14 of the LL latency requirement, which names no width: holding register
+       1, wait for the slot decision up to 7, decision to the pins 5, high half of beat 0 1, receive lanes 3,
+       LL tap 1. The first output beat needs bytes 24 to 31 of the message, which come in the high half of
+       beat 0. Reaching 14 needs an LL position in beat 2 of the x8 flit, a change of the flit format.
+   * - ``replay_goodput.s7``
+     - 94.80% against 95% on seed 7 (seed 1 gives 95.08%, seed 8 95.02%). A replay costs about 37 flit
+       slots at ``PHY_DLY=32``, so one uncorrectable flit per 1,000 costs about 3.7%. The figure is the
+       ratio of two windows of four random channels, and stretches of one channel run at the one-channel
+       rate of ``stream_goodput``, so the error-free window moves between seeds. Seed 1 fell from 97.08% to
+       95.08% when the packer began to use returned credit sooner, which raised the error-free window more
+       than the window with errors.
+   * - ``axi_single_beat``
+     - In the merged design the window counts 3,650 single-beat writes offered and taken and 3,649 W beats
+       taken (0.9997 against 1.00), so once a W beat was taken a cycle after its AW. Reads stay at 1.00. The
+       test passed on the bridge branch before the packer changes were merged. The cycle has not been found.
+   * - ``link_tx_wrr_ratio``
+     - The WRR turn now moves to the next class with words on offer, and the turn holder keeps the lead
+       while its deficit lasts, so shares match the weights within 1% when every class can use its share.
+       The test still gives weight 15 to class 1, whose 32 receive lines hold it to about 72% of the slots
+       in the unit test's credit loop, and then the class after it takes most of the leftover (weights
+       ``0x111111f1``: class 2 gets 0.113 against 0.045). The specification gives no rule for sharing the
+       slots a credit-bound class leaves.
    * - ``coverage``
-     - ``make coverage`` in the final CI run: lines 99.6% and branches 98.2% of ``rtl/`` as Verilator counts
-       them (3,799 line points), over the tests that passed, against 90%. 8 of 67 cover points are missed: a
-       retrain under traffic (the tests that retrained before no longer do), FEC off at x8, a control flit
-       with LL present (which the flit rules may exclude), the aimed error kinds of the lane model (beat 0,
-       LL descriptor, LL bit, whole codeword) and the aborted LL verdict.
-   * - ``mutant_21``, ``mutant_26``
-     - Survive their tests and are probably equivalent (21 removes a power gate of a Berlekamp-Massey stage,
-       26 runs a loop pass past the last lane), but neither has a proof. The two waivers of the table are
-       taken by rows 3 and 13.
-   * - ``mutant_28``, ``mutant_31``
-     - 28 sets the payload bytes of DOWN and READY sideband messages, which no test checks. 31 changes which
-       class is charged in the weighted round robin, which no test measures. Each needs a test.
+     - The last full ``make coverage`` missed 8 of 67 cover points. The bin of a control flit with LL is
+       removed because a control flit holds its control segment at word 1 (61 bins remain), and the
+       sign-off tests hit the other seven in their own runs. The figure of the CI run is in the README.
+   * - ``mutant_21``
+     - Survives ``rs_dec_directed`` and is probably equivalent: a stage's state is read only in the cycle
+       after it is loaded for an active codeword. The eqy run on the whole ``kd_rs_dec`` with those
+       registers unmatched stopped at its 40-minute limit after 3,202 of 18,876 partitions. The two waivers
+       of the table are taken by rows 3 and 13.
    * - Timing at 480 MHz
-     - After synthesis (``make synth UNIT=<module>``, slow corner, ideal clock) every unit that has a figure
-       meets the clock. ``kd_rs_dec``, ``kd_link_rx``, ``kd_link_tx`` and the whole design have no figure.
-       ``kd_rs_chien`` picks the Forney factor with a run-time multiply and modulo 255 on mode and half
-       signals, which breaks the rule against dividing signals and stalls Yosys for over 50 minutes. Constant
-       tables per mode are the fix and are not made. An earlier run of the whole design ran out of memory at
-       20 GB.
+     - Every unit meets the clock after synthesis (slow corner, ideal clock). The first synthesis of the
+       whole design missed at nine endpoints by up to 29.7 ps, all starting at ``i_rst_n``: the bridges gated
+       their valids towards the link layer with the reset input, which then ran through the packer into the
+       class queues. The valids now leave reset out, and the link layer spends the first cycle of reset in
+       reset too. ``doc/implementation.rst`` gives the figure of the run on the current RTL.
    * - Layout
-     - Only ``kd_regs`` has passed ``make pnr``, with an older hold margin. A run of ``kd_tx_fec`` reached
-       global routing with +12 ps of estimated setup slack and was stopped in detailed routing after 34
-       minutes, unfinished. The synthesized netlist of the whole design has not been simulated.
-   * - Formal run times
-     - The ``ll_join`` proof is bounded at 13 steps (392 s); 16 steps did not finish within its 30-minute
-       limit. Under load the ``axi_otab`` proofs take 5 to 10 minutes, and the ``tx_msgq`` tasks ``order`` and
-       ``cover`` have reached their 30-minute limit at a load average of 45.
-   * - ``make model`` time
-     - At load averages of 27 to 40, ``retry_link`` and ``mode_switch`` can exceed the 300-second limit of
-       ``model/run.sh``, which then fails.
+     - Only ``kd_regs`` has passed ``make pnr``, with an older hold margin. ``kd_tx_fec`` reached global
+       routing with +12.0 ps of estimated setup slack, and its detailed routing was ended by the kernel for
+       lack of memory (10.4 GB, 2,610 violations at 40% of the first iteration) while other runs shared the
+       machine. ``doc/implementation.rst`` records the second attempt.
+   * - Formal and model run times
+     - The ``ll_join`` proof is bounded at 13 steps; 16 steps did not finish within its 30-minute limit.
+       ``axi_otab`` takes 400 to 700 s per direction at a load average of 9 to 15. At load averages of 27 to
+       40, ``retry_link`` and ``mode_switch`` can exceed the 300-second limit of ``model/run.sh``.
 
 Features not yet built
 ----------------------
@@ -97,14 +82,14 @@ Features not yet built
 
    * - item
      - reason
-   * - Directed tests from the models
-     - The cases of ``protocol_model.rst`` (``mode_switch_request_cycle``, ``retry_ack_during_replay_read``,
-       ``retry_abort_with_ack``, ``mode_retrain_before_ack``, ``mode_retrain_follower_done`` and the others
-       in its table) are not written as tests under their own names. The switch drain fault that
-       ``retry_pipe`` found is fixed in ``kd_flit_packer``, with no top-level test of it yet.
-   * - Gate-level check
-     - The run of the synthesized netlist in Icarus from X is not a make target and has been made for
-       ``kd_regs`` only.
+   * - Tests on a netlist
+     - ``make gatesim`` checks reset from X on a netlist in Icarus, including the whole design. No test has
+       run on a netlist, because the testbenches need Verilator, which ignores the specify blocks through
+       which the ASAP7 flip-flop models are clocked. Flip-flop models of our own would be needed.
+   * - Exact cycles of three model cases
+     - ``retry_ack_passes_pointer``, ``retry_ack_during_replay_read`` and ``mode_switch_request_cycle`` need
+       one exact transmitter cycle that the ports cannot aim at, so those tests sweep the timing instead.
+       ``retry_abort_with_ack`` does not aim the retrain at the ack cycle either.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -119,11 +104,27 @@ Weaknesses found by reasoning or probes
      - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
        which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
        and a half round trips. The 32 cycles come from one traced run and were not measured directly.
+   * - Lost alignment with FEC off
+     - With FEC off a lost flit alignment is found after 256 flits in a row that fail their CRC, 1,068
+       cycles at x16 and 2,092 at x8 (``link.rst``). A shorter run would retrain under the long error bursts
+       that ``lost_ack_timeout`` and ``dr6_lost_credit`` inject, which those tests forbid.
+   * - LL copies after a whole-flit slip
+     - A slip of every lane by a whole number of flit slots keeps the flit boundary. When it falls between
+       two flits the receiver reads the flit before it twice whole, and the LL message in it commits twice.
+       No test covers it, and the lane model would read every later flit as misread.
    * - Stale LL copy after a quick link-up
      - A copy pending at a link-down gets its aborted verdict in the next cycle in which the receive path is
        idle. If the link is up again before that and flits keep coming, the receive path is not idle until
        the next link-down, and an index that wraps onto the copy trips ``a_index_free``. Only a receiver
-       fault leads there, because training takes longer than the drain.
+       fault leads there, because training takes longer than the drain. A fix needs a drain marker per flit
+       in ``kd_ll_join``. In every top-level run each pending copy got its verdict from the receiver.
+   * - AXI drain holds the link
+     - The next bring-up waits for the AXI drain of the last link-down, so a local manager that holds
+       ``RREADY`` or ``BREADY`` low, or never sends the W beats of an accepted write, keeps the link down.
+   * - Zero-strobe window
+     - The top-level memory model accepts zero-strobe W beats from its side's link-down interrupt until its
+       next link-up, so a zero-strobe fault of the manager port in that window is caught only by
+       ``bridge_axi``.
    * - Retrain during a switch
      - Each adapter reports one switch-unfinished bit for its transmitter and receiver together. The
        ``mode_retrain`` model shows that the receiver half is required. Its cost is a rerun in the old mode
@@ -132,6 +133,8 @@ Weaknesses found by reasoning or probes
      - Equal leader straps are settled by a pseudo-random value; if both values are equal too, neither side
        yields on a crossing switch. The straps must differ, as the port table says.
    * - Area
-     - ``kd_flit_packer`` is about 94,000 cells and ``kd_axi_bridge`` about 78,000, of which each AXI
-       outstanding table is about 11,700 (per-ID lists of 64 IDs with their selects). ``kd_axi_bridge`` lost
-       slack (+657 to +243 ps) because the link-down input now reaches the table update in the same cycle.
+     - ``kd_flit_packer`` is about 94,000 cells and ``kd_axi_bridge`` 79,652, of which the read and write
+       outstanding tables are 13,069 and 12,496 (per-ID lists of 64 IDs with their selects).
+   * - Mutant proofs in CI
+     - ``make mutants`` proves each equivalent row again with eqy. Row 26 takes about 5 minutes with six eqy
+       jobs on an idle machine.

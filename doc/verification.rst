@@ -137,7 +137,7 @@ Top-level tests
        link-down
    * - ``retrain_replay_ll``
      - the same with LL messages at 20% of the slots, FEC off
-     - as above, and one verdict per LL copy (listed as a known failure)
+     - as above, and one verdict per LL copy
    * - ``retrain_switch``
      - ``CTRL.RETRAIN`` shortly after each of four mode and width switches, with uncorrectable flits
      - every switch ends in its requested mode, nothing lost, duplicated or reordered, no link-down

@@ -51,10 +51,12 @@ the OpenROAD flow scripts with ASAP7 for synthesis and layout.
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no undriven output bit of a module |
 | `make formal` | every SymbiYosys proof in `formal/`, side by side (`doc/formal.rst`) |
-| `make mutants` | the 30 drawn RTL faults, each on its own copy against its test, copies built side by side |
+| `make mutants` | the 30 drawn RTL faults, each on its own copy against its test, copies built side by side; each row proved equivalent is proved again with eqy |
 | `make model` | the Murphi models of the replay, retry pipeline and mode-switch protocol (rumur; outside CI) |
 | `make synth UNIT=kd_rs_dec` | ASAP7 synthesis of one unit or the whole design and slow-corner timing |
 | `make pnr UNIT=kd_regs` | the stock OpenROAD flow through routing for one unit |
+| `make gatesim UNIT=kd_regs` | a synthesized netlist in Icarus from X through reset; every control output must be known |
+| `python3 scripts/seed_sweep.py --seeds 1-10` | every top-level test on a range of seeds, with a test-by-seed table (outside CI) |
 
 CI runs `.ci/run`, which installs `lcov` and the Python packages and runs `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants`.
@@ -73,11 +75,16 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | LL verdict after the last beat, any correctable pattern | 24 cycles | 40 | `make test TEST=fec16_storm.req` |
 | longest gap without payload in a mode or width switch | 48 cycles | 256 | `make test TEST=mode_walk.req` (seed 5) |
 | longest gap without payload after an injected error, same run | 16 cycles | `REPLAY_TIMEOUT` + 32 | `make test TEST=mode_walk.req` |
-| stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 90.8% | 97% | `make test TEST=stream_goodput` (known miss) |
-| stream goodput, same, four channels | 96.99% | 97% | `make test TEST=stream_goodput` (known miss) |
-| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 97.1% of the error-free run | 95% | `make test TEST=replay_goodput` |
+| stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 92.56% | 97% | `make test TEST=stream_goodput` (known miss) |
+| stream goodput, same, four channels | 97.96% | 97% | `make test TEST=stream_goodput` |
+| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 95.08% of the error-free run | 95% | `make test TEST=replay_goodput` (seed 7 gives 94.80%, a known miss) |
 | LL latency, back-to-back LL messages | 13 cycles | 14 | `make test TEST=dr5_ll_b2b` |
-| AXI single-beat writes and reads accepted per cycle | 1.00 | 1.00 | `make test TEST=axi_single_beat` |
+| AXI single-beat writes and reads accepted per cycle | 0.9997 and 1.00 | 1.00 | `make test TEST=axi_single_beat` (known miss for writes) |
+| AXI requests open at a link-down, last answer after the link-down | at most 2 cycles over owed beats plus stalls | 2 (`interface.rst`) | `make test TEST=axi_drain_slow` and the drain check of every top-level test |
+| lost flit alignment, slip to retrain, FEC off, x16 | 1,032 cycles | 1,040 (`link.rst`) | `make test TEST=lane_train_align_lost_off` |
+| lost flit alignment, slip to retrain, 16 parity, x16 | 40 cycles | 48 (`link.rst`) | `make test TEST=lane_train_align_lost_p16` |
+| retrains under saturated traffic, exactly-once delivery | 12 of 12, 8 during a replay | all | `make test TEST=retrain_replay` |
+| LL copies of flits read across a slip that commit | 0 | 0 | `make test TEST=align_slip_fec0` |
 | decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
 | decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
 | decoder last beat in to last corrected beat out | 26 cycles | 28 (budget) | `make test TEST=rs_dec_directed` |
@@ -85,32 +92,41 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | peer held in reset to local link-down | 2,004 to 2,048 cycles | 2,048 + sideband delay + 4 (`link.rst`) | `make test TEST=lane_train_peer_reset` |
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.8% | 97% | `make test TEST=link_tx_packer_1ch` |
 | packer slot use, four stream channels | 97.6% | 97% | `make test TEST=link_tx_packer` |
+| WRR shares, every class saturated | within 0.001 of the weight share | within 10% | `make test TEST=link_tx_wrr` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| RTL line and branch coverage over the passing tests | 99.6% and 98.2% | 90% | `make coverage` |
-| test plan cover points hit | 59 of 67 | all (known miss) | `make coverage` |
+| RTL line and branch coverage over the passing tests | see the CI figure below | 90% | `make coverage` |
+| mutants killed, proved equivalent, waived, open | 23, 4, 2, 1 | all killed or proved, at most 2 waived | `make mutants` |
+
+The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) was run on the top-level tests before the
+branches were merged: every test passed on every seed except the listed known failures and
+`replay_goodput` on seeds 7 and 8. It has not been repeated on the merged design.
 
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
-The figures of `kd_tx_fec`, `kd_lane`, `kd_train` and `kd_regs` are from earlier RTL and were not repeated.
-`kd_flit_packer` was measured before two small later changes (the planner restarts from reset at init, and
-the switch drain counts a flit decided in the request cycle). `kd_rs_dec`, `kd_link_rx`, `kd_link_tx` and
-the whole design have no figure (see `doc/known_issues.rst`).
+The figures of `kd_tx_fec`, `kd_train`, `kd_stream`, `kd_tx_msgq`, `kd_crc_fix` and `kd_flit_packer` are
+from earlier RTL and were not repeated; `kd_ll_port` was repeated for its slack only. `kd_link_tx` has no run
+of its own: in the whole design its eight class queues, packer and retry unit hold 222,742 cells. The whole
+design and its figures per unit are in `doc/implementation.rst`.
 
 | unit | cells before | cells now | worst setup slack now |
 | --- | --- | --- | --- |
 | `kd_tx_msgq` (one class queue) | 67,116 | 15,613 and 16 `fakeregfile_32x46` | +353 ps |
 | `kd_crc_fix` | 44,566 | 26,029 | +477 ps |
-| `kd_axi_bridge` | 145,263 | 77,862 | +243 ps |
+| `kd_axi_bridge` | 145,263 | 79,652 | +346 ps |
 | `kd_flit_packer` | 94,379 (-498 ps) | 93,909 | +218 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
-| `kd_ll_port` | 6,823 | 7,106 | +389 ps |
+| `kd_ll_port` | 6,823 | 7,106 | +322 ps |
+| `kd_rs_dec` | | 208,160 and 14 register files | +448 ps |
+| `kd_link_rx` | | 397,597 and 78 register files | +496 ps |
 | `kd_tx_fec` | | 39,828 | +141 ps |
-| `kd_lane` | | 61,258 | +591 ps |
+| `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
-| `kd_regs` | | 6,387 | +756 ps |
+| `kd_regs` | | 6,333 | +571 ps |
+| whole design, `kd_adapter` | | 1,038,944 | -29.7 ps (first run, reset input paths; see `doc/implementation.rst`) |
 
 Layout (`make pnr UNIT=kd_regs`, stock OpenROAD flow through routing): every net routed, no router DRC
 violation, worst setup slack +681 ps (slow) and +732 ps (fast), worst hold slack +31.7 ps (slow) and
 +16.1 ps (fast). That run used a hold repair margin of 50 ps; the config now keeps 20 ps and the run has not
-been repeated. A run of `kd_tx_fec` reached global routing with +12 ps of estimated setup slack and was
-stopped in detailed routing, unfinished. No other unit has been laid out, and the whole design is laid out
-unit by unit because it is past 40,000 cells.
+been repeated. `kd_tx_fec` reached global routing with +12.0 ps of estimated setup slack, and its detailed
+routing ran out of memory; `doc/implementation.rst` records the second attempt. The whole design is laid
+out unit by unit because it is past 40,000 cells. `make gatesim` passes its reset check on the netlists of
+`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the whole design; no test has run on a netlist.
