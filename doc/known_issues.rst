@@ -4,8 +4,8 @@ Known issues
 This is the one list of failing tests, missed targets, features not yet built and weaknesses found by
 reasoning or by a probe. Each line gives the reason. A failing test stays in ``dv/tests.list`` and is named
 in ``dv/known_failures.list``, so it runs in every ``make test`` and its failure is reported without failing
-CI. The same list names the coverage target (``coverage``) and each surviving mutant (``mutant_<id>``) while
-they are missed. Figures are from ``make test`` on seed 1 unless a line says otherwise.
+CI. The same list names the coverage target (``coverage``) while it is missed and each surviving mutant
+(``mutant_<id>``). Figures are from ``make test`` on seed 1 unless a line says otherwise.
 
 Failing tests and missed targets
 --------------------------------
@@ -48,10 +48,6 @@ Failing tests and missed targets
        in the unit test's credit loop, and then the class after it takes most of the leftover (weights
        ``0x111111f1``: class 2 gets 0.113 against 0.045). The specification gives no rule for sharing the
        slots a credit-bound class leaves.
-   * - ``coverage``
-     - The last full ``make coverage`` missed 8 of 67 cover points. The bin of a control flit with LL is
-       removed because a control flit holds its control segment at word 1 (61 bins remain), and the
-       sign-off tests hit the other seven in their own runs. The figure of the CI run is in the README.
    * - ``mutant_21``
      - Survives ``rs_dec_directed`` and is probably equivalent: a stage's state is read only in the cycle
        after it is loaded for an active codeword. The eqy run on the whole ``kd_rs_dec`` with those

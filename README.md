@@ -94,7 +94,8 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | packer slot use, four stream channels | 97.6% | 97% | `make test TEST=link_tx_packer` |
 | WRR shares, every class saturated | within 0.001 of the weight share | within 10% | `make test TEST=link_tx_wrr` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| RTL line and branch coverage over the passing tests | see the CI figure below | 90% | `make coverage` |
+| RTL line and branch coverage over the passing tests | 99.6% (3,824 of 3,841) and 98.6% | 90% | `make coverage` |
+| test plan cover points hit | 61 of 61 | all | `make coverage` |
 | mutants killed, proved equivalent, waived, open | 23, 4, 2, 1 | all killed or proved, at most 2 waived | `make mutants` |
 
 The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) was run on the top-level tests before the
