@@ -154,10 +154,10 @@ netlists of those runs, because the instance breakdown was added to the report a
      - +571.3
      - ``i_rst_n`` to ``o_pready`` (5)
    * - ``kd_adapter`` (whole design)
-     - 1,038,944
-     - 165,282.3
-     - -29.7
-     - ``i_rst_n`` to ``u_link_tx.g_class[4].u_msgq/rem0_r[5]`` (36)
+     - 1,042,355
+     - 165,741.1
+     - +231.8
+     - ``u_link_tx.u_retry/o_rp_seq[1]`` to ``u_link_tx.g_class[4].u_msgq/rem01_r[6]`` (41)
 
 The timing report also gives the worst slack of the endpoints inside each instance below the top. For the
 decoder:
@@ -190,38 +190,43 @@ For the whole design the same report gives, per unit instance:
    * - instance of ``kd_adapter``
      - worst slack (ps)
    * - ``u_link_tx``
-     - -29.7
+     - +231.8
    * - ``u_rs_dec``
-     - +404.3
+     - +450.9
    * - registers and outputs of the top level
-     - +409.7
+     - +520.1
    * - ``u_link_rx``
-     - +522.7
-   * - ``u_axi_bridge``
-     - +549.0
+     - +554.5
    * - ``u_tx_fec``
-     - +568.8
+     - +565.5
+   * - ``u_axi_bridge``
+     - +663.3
    * - ``u_regs``
-     - +727.1
-   * - ``u_lane``
-     - +803.5
-   * - ``u_ll_port``
-     - +823.9
+     - +715.7
    * - ``u_train``
-     - +876.0
+     - +783.5
+   * - ``u_lane``
+     - +797.2
+   * - ``u_ll_port``
+     - +1,002.5
    * - ``u_stream``
      - +1,101.7
 
 Synthesis flattened the glue of ``kd_link_tx`` into the top level and kept its eight ``kd_tx_msgq``,
-``kd_flit_packer`` and ``kd_retry``. Those hold 222,742 cells (including macros) and 40,091 um2. The
-``kd_link_tx`` figures come from this run and not from a synthesis of the unit alone.
+``kd_flit_packer`` and ``kd_retry``. In the first run those held 222,742 cells (including macros) and
+40,091 um2. The ``kd_link_tx`` figures come from the whole design and not from a synthesis of the unit
+alone.
 
-The whole design misses the clock at nine endpoints, all in the class queues of ``u_link_tx`` (classes 4
-to 7), by 8.5 to 29.7 ps. Each of them starts at the reset input. ``kd_ll_port`` gates its LL offer to the
-packer with ``i_rst_n`` (``o_tx_valid = hold_valid_r && i_rst_n``), so the reset input, with its port delay
-of 624.9 ps, runs through the packer's take decision into the window registers and the read enables of the
-class queue RAMs in the same cycle. The worst path from a register to a register in the whole design has
-+151.4 ps (``u_link_tx.u_retry/o_rp_seq[1]`` to ``u_link_tx.g_class[4].u_msgq/rem0_r[5]``).
+The first run of the whole design missed the clock at nine endpoints in the class queues of ``u_link_tx``
+(classes 4 to 7), by 8.5 to 29.7 ps, with 1,038,944 cells. Each of those paths started at the reset input:
+the bridges gated their valids towards the link layer with ``i_rst_n`` (``kd_ll_port`` had
+``o_tx_valid = hold_valid_r && i_rst_n``), so the reset input, with its port delay of 624.9 ps, ran through
+the packer's take decision into the window registers and the read enables of the class queue RAMs. Those
+valids now leave reset out. The link layer is in reset in the same cycle, so a valid that stays up in the
+first cycle of reset moves nothing, and the bridges assert the valids low from the second edge in reset.
+The run above is on that RTL and also includes the later packer changes (credit used a cycle sooner, WRR
+turn). Its worst path runs from a register to a register, from the replay pointer of ``kd_retry`` through
+the packer's take into a class queue window register.
 
 The worst decoder paths start at the log registers of the fast path and end in the status register or the
 solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` the worst paths run from the

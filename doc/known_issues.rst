@@ -53,12 +53,6 @@ Failing tests and missed targets
        after it is loaded for an active codeword. The eqy run on the whole ``kd_rs_dec`` with those
        registers unmatched stopped at its 40-minute limit after 3,202 of 18,876 partitions. The two waivers
        of the table are taken by rows 3 and 13.
-   * - Timing at 480 MHz
-     - Every unit meets the clock after synthesis (slow corner, ideal clock). The first synthesis of the
-       whole design missed at nine endpoints by up to 29.7 ps, all starting at ``i_rst_n``: the bridges gated
-       their valids towards the link layer with the reset input, which then ran through the packer into the
-       class queues. The valids now leave reset out, and the link layer spends the first cycle of reset in
-       reset too. ``doc/implementation.rst`` gives the figure of the run on the current RTL.
    * - Layout
      - Only ``kd_regs`` has passed ``make pnr``, with an older hold margin. ``kd_tx_fec`` reached global
        routing with +12.0 ps of estimated setup slack, and its detailed routing was ended by the kernel for

@@ -105,7 +105,7 @@ branches were merged: every test passed on every seed except the listed known fa
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
 The figures of `kd_tx_fec`, `kd_train`, `kd_stream`, `kd_tx_msgq`, `kd_crc_fix` and `kd_flit_packer` are
 from earlier RTL and were not repeated; `kd_ll_port` was repeated for its slack only. `kd_link_tx` has no run
-of its own: in the whole design its eight class queues, packer and retry unit hold 222,742 cells. The whole
+of its own: in the first whole-design run its eight class queues, packer and retry unit held 222,742 cells. The whole
 design and its figures per unit are in `doc/implementation.rst`.
 
 | unit | cells before | cells now | worst setup slack now |
@@ -122,7 +122,7 @@ design and its figures per unit are in `doc/implementation.rst`.
 | `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
 | `kd_regs` | | 6,333 | +571 ps |
-| whole design, `kd_adapter` | | 1,038,944 | -29.7 ps (first run, reset input paths; see `doc/implementation.rst`) |
+| whole design, `kd_adapter` | 1,038,944 (-29.7 ps, reset input paths) | 1,042,355 | +231.8 ps |
 
 Layout (`make pnr UNIT=kd_regs`, stock OpenROAD flow through routing): every net routed, no router DRC
 violation, worst setup slack +681 ps (slow) and +732 ps (fast), worst hold slack +31.7 ps (slow) and
@@ -130,4 +130,4 @@ violation, worst setup slack +681 ps (slow) and +732 ps (fast), worst hold slack
 been repeated. `kd_tx_fec` reached global routing with +12.0 ps of estimated setup slack, and its detailed
 routing ran out of memory; `doc/implementation.rst` records the second attempt. The whole design is laid
 out unit by unit because it is past 40,000 cells. `make gatesim` passes its reset check on the netlists of
-`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the whole design; no test has run on a netlist.
+`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the first whole-design run; no test has run on a netlist.
