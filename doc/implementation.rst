@@ -312,5 +312,10 @@ The last ``kd_tx_fec`` run met timing through global routing, with +12.0 ps of s
 parasitics at the slow corner (repair found 25 setup violations, the worst -1.4 ps at ``o_beat[409]``, and
 could not reach its 20 ps margin) and no hold violation. Its detailed routing had 2,610 violations at 30% of the first iteration and grew to 9.7 GB of
 memory within 13 minutes. The kernel then ended it for lack of memory (peak 10.4 GB) while other jobs shared
-the machine, 27 minutes into the step. An earlier run was stopped in the same step after 34 minutes. No
-router DRC, extracted slack or fast-corner figure exists for this unit.
+the machine, 27 minutes into the step. An earlier run was stopped in the same step after 34 minutes.
+
+A third run on 3 threads, with less else running, reached detailed routing 20 minutes after its start and
+ran it for 77 minutes: 9,911 violations after the first iteration, 2,429 after the second, and 2,276 at 30%
+of the third, with up to 14.5 GB of memory. It was stopped there, unfinished, to free the machine. No router
+DRC, extracted slack or fast-corner figure exists for this unit, so the layout of ``kd_tx_fec`` is a miss
+after two full attempts, with +12.0 ps after global routing as its best figure.

@@ -54,10 +54,11 @@ Failing tests and missed targets
        registers unmatched stopped at its 40-minute limit after 3,202 of 18,876 partitions. The two waivers
        of the table are taken by rows 3 and 13.
    * - Layout
-     - Only ``kd_regs`` has passed ``make pnr``, with an older hold margin. ``kd_tx_fec`` reached global
-       routing with +12.0 ps of estimated setup slack, and its detailed routing was ended by the kernel for
-       lack of memory (10.4 GB, 2,610 violations at 40% of the first iteration) while other runs shared the
-       machine. ``doc/implementation.rst`` records the second attempt.
+     - Only ``kd_regs`` has passed ``make pnr``, with an older hold margin. ``kd_tx_fec`` is a miss after two
+       attempts: it reaches global routing with +12.0 ps of estimated setup slack, and detailed routing has
+       not finished (the kernel ended one run for lack of memory at 10.4 GB; a third run was stopped after 77
+       minutes in detailed routing with 2,276 violations left, at up to 14.5 GB). No other unit has been laid
+       out.
    * - Formal and model run times
      - The ``ll_join`` proof is bounded at 13 steps; 16 steps did not finish within its 30-minute limit.
        ``axi_otab`` takes 400 to 700 s per direction at a load average of 9 to 15. At load averages of 27 to

@@ -127,7 +127,7 @@ design and its figures per unit are in `doc/implementation.rst`.
 Layout (`make pnr UNIT=kd_regs`, stock OpenROAD flow through routing): every net routed, no router DRC
 violation, worst setup slack +681 ps (slow) and +732 ps (fast), worst hold slack +31.7 ps (slow) and
 +16.1 ps (fast). That run used a hold repair margin of 50 ps; the config now keeps 20 ps and the run has not
-been repeated. `kd_tx_fec` reached global routing with +12.0 ps of estimated setup slack, and its detailed
-routing ran out of memory; `doc/implementation.rst` records the second attempt. The whole design is laid
+been repeated. `kd_tx_fec` reaches global routing with +12.0 ps of estimated setup slack, and its detailed
+routing has not finished in two attempts (a known miss, see `doc/implementation.rst`). The whole design is laid
 out unit by unit because it is past 40,000 cells. `make gatesim` passes its reset check on the netlists of
 `kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the first whole-design run; no test has run on a netlist.
