@@ -35,8 +35,8 @@ Failing tests and missed targets
        slots at ``PHY_DLY=32``, so one uncorrectable flit per 1,000 costs about 3.7%. The figure is the
        ratio of two windows of four random channels, and stretches of one channel run at the one-channel
        rate of ``stream_goodput``, so the error-free window moves between seeds. Seed 1 fell from 97.08% to
-       95.08% when the packer began to use returned credit sooner, which raised the error-free window more
-       than the window with errors.
+       95.08% with the packer changes (credit used a cycle sooner, 96.40% alone, and the WRR turn); which
+       part of the two windows moved has not been measured.
    * - ``axi_single_beat``
      - In the merged design the window counts 3,650 single-beat writes offered and taken and 3,649 W beats
        taken (0.9997 against 1.00), so once a W beat was taken a cycle after its AW. Reads stay at 1.00. The
