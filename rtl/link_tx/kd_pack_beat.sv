@@ -335,7 +335,7 @@ module kd_pack_beat
       else if (have1) nx.rotate = after(one1);
       if (turn_pass) begin
         nx.turn = turn_new;
-        for (int c = 0; c < NC; c++) nx.turn_from[c] = (3'(c) > st.turn);
+        nx.turn_from = turn_after;
       end
     end
     nx.from_start = (nx.first_open || turn_pass || turn_holds != '0) ? nx.turn_from : nx.rotate;
