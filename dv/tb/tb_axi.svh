@@ -277,7 +277,8 @@ class kd_axi_manager;
   bit win_on;
   longint unsigned win_aw_offered;
   longint unsigned win_aw_taken;
-  longint unsigned win_w_taken;
+  longint unsigned win_w_taken;  // counted one cycle later than the AW window
+  bit win_w_on;
   longint unsigned win_ar_offered;
   longint unsigned win_ar_taken;
   bit single_beat;
@@ -630,10 +631,13 @@ class kd_axi_manager;
     kd_axi_req r;
     bit [1:0] resp;
     if (!vif.rst_n) return;
+    // A W beat is taken a cycle after its AW at the earliest, so the W window trails the AW window
+    // by one cycle
+    if (win_w_on && vif.s_wvalid && vif.s_wready) win_w_taken++;
+    win_w_on = win_on;
     if (win_on) begin
       if (vif.s_awvalid) win_aw_offered++;
       if (vif.s_awvalid && vif.s_awready) win_aw_taken++;
-      if (vif.s_wvalid && vif.s_wready) win_w_taken++;
       if (vif.s_arvalid) win_ar_offered++;
       if (vif.s_arvalid && vif.s_arready) win_ar_taken++;
     end

@@ -1277,8 +1277,8 @@ class kd_tests;
     report_down_outcome();
   endtask
 
-  // The subordinate takes an AW with its W beat, or an AR, in every cycle one is offered below the
-  // limit of 32 outstanding
+  // The subordinate takes an AW, or an AR, in every cycle one is offered below the limit of 32
+  // outstanding, and the W beat of each write in the cycle after its AW
   task axi_single_beat();
     real wr;
     real rd;
@@ -1297,6 +1297,8 @@ class kd_tests;
       for (int i = 0; i < 2; i++) env.mgr[i].win_on = 1;
       env.cycles(6000);
       for (int i = 0; i < 2; i++) env.mgr[i].win_on = 0;
+      // the W beat of an AW taken in the last cycle of the window is counted in the next cycle
+      env.cycles(1);
       offered = 0;
       taken   = 0;
       for (int i = 0; i < 2; i++) begin
