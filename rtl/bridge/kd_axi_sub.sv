@@ -69,6 +69,8 @@ module kd_axi_sub
   logic wr_err;
   logic rtab_empty;
   logic wtab_empty;
+  logic [1:0] r_lasts_r;  // RLAST beats in the R output
+  logic [1:0] b_waiting;  // responses in the B output
   logic link_down_r;
   logic down_edge;
   logic rd_drain_r;  // reads accepted before the link-down are still being answered
@@ -83,8 +85,10 @@ module kd_axi_sub
   end
 
   assign port_en = ready_en_r && i_rst_n;
-  assign rd_err = i_link_down || (rd_err_r && !rtab_empty);
-  assign wr_err = i_link_down || (wr_err_r && !wtab_empty);
+  // Local answers end once the last of them has left the R or B output, so a new request is
+  // taken from the cycle after that handshake at the earliest, as in the link-down drain.
+  assign rd_err = i_link_down || (rd_err_r && !(rtab_empty && r_lasts_r == '0));
+  assign wr_err = i_link_down || (wr_err_r && !(wtab_empty && b_waiting == '0));
 
   // DRAIN AFTER A LINK-DOWN
   // New requests wait until everything accepted up to the link-down cycle has been answered. That
@@ -122,7 +126,6 @@ module kd_axi_sub
   // A read counts against the limit until its RLAST has been taken, so the
   // last beats waiting in the R output count too.
   logic [AXI_CNT_W-1:0] rtab_count;
-  logic [1:0] r_lasts_r;
   logic rd_limit;
 
   assign o_rd_count = rtab_count + AXI_CNT_W'(r_lasts_r);
@@ -304,7 +307,6 @@ module kd_axi_sub
 
   // Responses waiting in the B output count against the limit.
   logic [AXI_CNT_W-1:0] wtab_count;
-  logic [1:0] b_waiting;
   logic wr_limit;
 
   assign o_wr_count = wtab_count + AXI_CNT_W'(b_waiting);
