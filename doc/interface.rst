@@ -159,7 +159,8 @@ standard meaning.
      - 1 commit, 0 poison
    * - ``o_llv_reason``
      - 2
-     - 0 commit, 1 corrected, 2 uncorrectable or CRC failed, 3 aborted by retrain or link-down
+     - 0 commit, 1 corrected, 2 uncorrectable or CRC failed, 3 aborted (retrain, link-down or a
+       repeated payload flit)
 
 .. list-table:: APB4
    :header-rows: 1
@@ -451,8 +452,17 @@ bits [31:14] zero and a length of 1 to 56. The copy carries the tag, length and 
 by its index and its tag as emitted. Verdicts may come out of the order of the copies, and speculative
 copies leave in the order of their flits.
 
-A verdict commits only when the flit of the copy passes its CRC and no correction touched bytes 0 to 63.
-Every other verdict is a poison with a reason.
+A verdict commits only when the flit of the copy passes its CRC, no correction touched bytes 0 to 63, and
+the flit is not a repeat. Every other verdict is a poison with a reason.
+
+A payload flit is a repeat when an earlier payload flit with the same sequence number has already
+delivered an LL message, by a commit or by a final copy. The receiver keeps one mark per value of the low 7
+bits of the sequence number. A payload flit that passes its CRC with the LL bit set in its corrected header
+sets the mark of its number, delivering payload flit n clears the mark of n + 64, and link-up clears every
+mark. The marks are read and set in the order in which the receiver gives verdicts. That order can differ
+from the flit order, so when two flits with one number both pass, either of them may be the one that
+delivers. The window of 64 unacked flits keeps every flit that can still arrive within 64 numbers of the
+expected one, so no mark is cleared while a flit with that number can come.
 
 .. list-table:: LL verdicts
    :header-rows: 1
@@ -479,6 +489,9 @@ Every other verdict is a poison with a reason.
        control or reserved, or a descriptor with reserved bits set or a length of 0 or above 56)
      - one poison (reason 1) with a new index, and no speculative copy
      - the corrected copy with that index, ``o_llo_final`` set
+   * - CRC passes, and the flit is a repeated payload flit
+     - poison, reason 3
+     - nothing; a message that only the corrected header shows gets no copy and no verdict
 
 A flit is cut when a retrain or link-down aborts the link before its last beat is at the receive pins. A
 last beat that arrives in the cycle of the abort completes its flit, and the copy of that flit gets its
@@ -524,8 +537,18 @@ reads whole flits again, one slot late:
 - When the slip falls inside a flit, that flit fails and is then read a second time whole, so its message
   can get a poisoned copy and after it a committed one.
 - When the slip falls exactly between two flits, the flit before it is read twice whole. A payload flit
-  read twice is dropped as a duplicate, but its LL message commits twice, which breaks the rule of one
-  verdict per message. ``known_issues.rst`` lists this.
+  read twice is dropped as a duplicate, and its second copy is a repeat, so its message is delivered once.
+  An idle flit has no sequence number, so an LL message in an idle flit read twice commits twice.
+  ``known_issues.rst`` lists this.
+
+Repeats in replays
+~~~~~~~~~~~~~~~~~~
+
+A replay resends payload flits that the receiver may already hold, with fresh LL content. The repeat rule
+cannot tell such a flit from one read twice, so a fresh message in a replayed payload flit is aborted
+(reason 3) when the first flit with that number delivered an LL message. This happens after a timeout
+replay of flits that were delivered, and after a NAK replay of flits that followed the gap and carried LL
+messages. The message is lost like one in a flit that fails its checks.
 
 Reset
 ~~~~~
@@ -634,9 +657,9 @@ the ports is as follows.
   empty and the AXI drain has ended.
 - LL copies at link-down: a copy whose flit was cut gets an aborted verdict at once. Copies of flits that
   arrived whole get their verdicts from the receiver as the decoder drains, during the link-down or after a
-  later link-up, and none of them is dropped. Once the decoder and the receive link layer hold no flit and
-  have no verdict or final copy left to issue, every copy still pending from before the link-down gets an
-  aborted verdict. Every copy therefore gets exactly one verdict.
+  later link-up, and none of them is dropped. Once every flit that the receive path held at the link-down
+  has left it, every copy still pending from before the link-down gets an aborted verdict. This holds
+  when the link is up again and new flits keep arriving. Every copy therefore gets exactly one verdict.
 
 Where requests meet
 -------------------
@@ -678,7 +701,8 @@ Where requests meet
    * - stream beat accepted while the link is up, still in the input stage at a link-down
      - discarded, with the rest of its packet
    * - receiver verdict for an LL copy during or after a link-down
-     - passed on; only copies still pending once the receive path has drained get an aborted verdict
+     - passed on; only copies still pending once the flits held at the link-down have left the receive
+       path get an aborted verdict
 
 Registers
 ---------

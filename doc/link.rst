@@ -362,10 +362,31 @@ hold no flit and have no LL verdict, status or final copy still to issue.
    * - ``kd_link_rx.o_idle``
      - the cycle after a raw beat 0 that is taken
      - the cycle after the flit's CRC term has been joined, its verdict given and its final copy taken
+   * - ``kd_link_rx.o_drained``
+     - the cycle after a link-down cycle in which a flit is held
+     - the cycle after the last flit held in a link-down cycle has retired
 
-At a link-down, once both are high after the lanes have stopped, no verdict can come from the receive path
-for a copy already emitted. ``kd_ll_port`` then gives every copy still pending an aborted verdict. The
-adapter feeds it the AND of the two signals (``rx_drained``).
+Once both idle signals are high after the lanes have stopped, no verdict can come from the receive path
+for a copy already emitted. When the link comes up again before that and flits keep arriving, the idle
+signals stay low, so the joiner also keeps a drain marker per flit slot. A slot is live from its raw beat 0
+until it retires, which takes its CRC term joined, its corrected beat 0 passed and its final copy, if any,
+taken from the final copy queue. A cut flit frees its slot at the abort. Every slot that is live in a
+link-down cycle is marked, and ``o_drained`` is high while no marked slot is left. Slots taken after the
+link-up are never marked, so new traffic does not hold the drain back.
+
+``kd_ll_port`` gives every copy still pending from a link-down an aborted verdict once the receive path
+has drained. The adapter feeds it ``rx_drained``, which is ``o_drained`` or the AND of the two idle
+signals.
+
+LL repeats
+~~~~~~~~~~
+
+The joiner gives LL verdicts out of flit order, within two cycles of the decoder status, well before the
+unpacker checks the sequence number in flit order. To apply the repeat rule of ``interface.rst`` at the
+join, the joiner keeps the raw header bits [12:0] of each slot, corrects them with the error list of the
+status, and reads a mark per value of the low 7 bits of the sequence number. A passing payload flit with
+LL in its corrected header sets its mark at the join, and the unpacker clears the mark of n + 64 one cycle
+after it delivers flit n. A repeat gets reason 3 and its final copy is dropped from the queue.
 
 Link states
 -----------

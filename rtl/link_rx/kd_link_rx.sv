@@ -11,6 +11,7 @@ module kd_link_rx
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_init,
     input logic i_abort,
+    input logic i_link_down,
 
     // raw beats from the lane layer
     input logic                      i_raw_valid,
@@ -69,7 +70,9 @@ module kd_link_rx
     output logic       o_evt_ll_poison,
 
     // no flit held, no verdict or final copy to come
-    output logic o_idle
+    output logic o_idle,
+    // every flit held at the last link-down has left
+    output logic o_drained
 );
 
   localparam int unsigned RX_SLOTS = 1 << RX_SLOT_W;
@@ -120,12 +123,17 @@ module kd_link_rx
   logic [RX_SLOTS-1:0] slot_done;
   logic [RX_SLOTS-1:0] slot_pass;
   logic join_idle;
+  logic seq_retire_valid;
+  logic [ACK_W-1:0] seq_retire;
 
   kd_ll_join u_join (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_init            (i_init),
+      .i_link_down       (i_link_down),
       .i_abort           (i_abort),
       .i_raw_valid       (i_raw_valid),
+      .i_raw_hdr         (kd_hdr_t'(i_raw_beat[31:0])),
       .i_raw_idx         (i_raw_idx),
       .i_crc_valid       (crc_valid),
       .i_crc_calc        (crc_calc),
@@ -139,6 +147,8 @@ module kd_link_rx
       .i_beat            (i_dec_beat),
       .i_beat_idx        (i_dec_beat_idx),
       .i_beat_slot       (i_dec_beat_slot),
+      .i_seq_retire_valid(seq_retire_valid),
+      .i_seq_retire      (seq_retire),
       .o_slot_known      (slot_known),
       .o_slot_fec        (slot_fec),
       .o_slot_flit_num   (slot_flit_num),
@@ -159,7 +169,8 @@ module kd_link_rx
       .o_evt_uncorr      (o_evt_uncorr),
       .o_evt_corr_symbols(o_evt_corr_symbols),
       .o_evt_ll_poison   (o_evt_ll_poison),
-      .o_idle            (join_idle)
+      .o_idle            (join_idle),
+      .o_drained         (o_drained)
   );
 
   assign o_idle = join_idle && fix_idle;
@@ -192,6 +203,8 @@ module kd_link_rx
       .o_local_ack_valid  (o_local_ack_valid),
       .o_nak_pending      (o_nak_pending),
       .i_nak_sent         (i_nak_sent),
+      .o_seq_retire_valid (seq_retire_valid),
+      .o_seq_retire       (seq_retire),
       .o_rx_sw_valid      (o_rx_sw_valid),
       .o_rx_sw_mode       (o_rx_sw_mode),
       .o_rx_sw_flit_num   (o_rx_sw_flit_num),

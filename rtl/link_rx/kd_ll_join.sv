@@ -7,13 +7,21 @@ module kd_ll_join
     input logic i_clk,
     input logic i_rst_n,
 
+    // link state
+    input logic i_init,
+    input logic i_link_down,
+
     // raw flits and their CRC
-    input logic                  i_abort,
-    input logic                  i_raw_valid,
-    input logic [BEAT_IDX_W-1:0] i_raw_idx,
-    input logic                  i_crc_valid,
-    input logic [          31:0] i_crc_calc,
-    input logic [          31:0] i_crc_rcvd,
+    input logic                     i_abort,
+    input logic                     i_raw_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the type, the LL bit and the sequence number are kept
+    input kd_hdr_t                  i_raw_hdr,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic    [BEAT_IDX_W-1:0] i_raw_idx,
+    input logic                     i_crc_valid,
+    input logic    [          31:0] i_crc_calc,
+    input logic    [          31:0] i_crc_rcvd,
 
     // decoder status and CRC correction term
     input logic                           i_status_valid,
@@ -30,6 +38,10 @@ module kd_ll_join
     input kd_beat_t                  i_beat,
     input logic     [BEAT_IDX_W-1:0] i_beat_idx,
     input logic     [ RX_SLOT_W-1:0] i_beat_slot,
+
+    // sequence number leaving the window at a delivery
+    input logic             i_seq_retire_valid,
+    input logic [ACK_W-1:0] i_seq_retire,
 
     // per-slot results for the in-order path
     output logic    [RX_SLOTS-1:0]      o_slot_known,
@@ -56,14 +68,23 @@ module kd_ll_join
     output logic       o_evt_uncorr,
     output logic [4:0] o_evt_corr_symbols,
     output logic       o_evt_ll_poison,
-    output logic       o_idle
+    output logic       o_idle,
+    output logic       o_drained
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
   localparam int unsigned FC_W = RX_SLOT_W + LL_TAG_W + LL_LEN_W + LL_W;
   localparam int unsigned FC_DEPTH = 4;
+  localparam int unsigned SEEN = 1 << ACK_W;
 
   typedef logic [RX_SLOT_W-1:0] slot_t;
+
+  // Header bits [12:0]
+  typedef struct packed {
+    kd_seq_t       seq;
+    logic          ll;
+    kd_flit_type_e ftype;
+  } hdr_low_t;
 
   // SLOT TABLE
   logic [RX_SLOTS-1:0] crc_seen_r;
@@ -76,6 +97,22 @@ module kd_ll_join
   kd_ll_meta_t ll_r[RX_SLOTS];
   kd_fec_e fec_r[RX_SLOTS];
   logic [7:0] flit_num_r[RX_SLOTS];
+  hdr_low_t raw_hdr_r[RX_SLOTS];
+  hdr_low_t hdr_r[RX_SLOTS];  // corrected
+  logic [RX_SLOTS-1:0] repeat_r;
+
+  // Drain markers
+  logic [RX_SLOTS-1:0] live_r;  // raw beat 0 taken, not yet retired
+  logic [RX_SLOTS-1:0] live_nxt;
+  logic [RX_SLOTS-1:0] beat0_out_r;  // corrected beat 0 has left the decoder
+  logic [RX_SLOTS-1:0] fc_held_r;  // beat 0 waits in the final copy queue
+  logic [RX_SLOTS-1:0] old_r;  // live at a link-down
+  logic [RX_SLOTS-1:0] retire;
+  logic cut;
+
+  // Sequence numbers whose LL message has been delivered
+  logic [SEEN-1:0] seen_r;
+  logic seen_set;
 
   slot_t raw_slot_r;
   slot_t crc_slot_r;
@@ -95,7 +132,12 @@ module kd_ll_join
   logic join_touched;
   kd_ll_meta_t join_ll;
   logic join_pass;
+  hdr_low_t join_hdr;
+  logic [ACK_W-1:0] join_seen_index;
+  logic join_repeat;
   kd_llv_reason_e join_reason;
+  logic [15:0] status_flip;
+  hdr_low_t status_hdr;
 
   // Event registers
   logic evt_crc_fail_r;
@@ -161,13 +203,46 @@ module kd_ll_join
   assign join_touched = touched_r[join_slot];
   assign join_ll = ll_r[join_slot];
 
+  // HEADER CORRECTION
+  // The status error list corrects bytes 0 and 1 of the raw header, so the sequence number is
+  // known at the join even when the corrected beat 0 is still held behind an older flit.
+  always_comb begin
+    status_flip = '0;
+    for (int e = 0; e < MAX_ERRS; e++) begin
+      if (i_status.errs[e].valid && (i_status.errs[e].pos == 8'd0))
+        status_flip[7:0] = status_flip[7:0] ^ i_status.errs[e].value;
+      if (i_status.errs[e].valid && (i_status.errs[e].pos == 8'd1))
+        status_flip[15:8] = status_flip[15:8] ^ i_status.errs[e].value;
+    end
+    status_hdr = raw_hdr_r[i_status.slot] ^ hdr_low_t'(status_flip[$bits(hdr_low_t)-1:0]);
+  end
+
   // VERDICT
+  // A payload flit whose sequence number has already delivered an LL message in the window
+  // delivers none, because a flit read twice whole carries the same message again.
   assign join_pass = !join_uncorr && ((join_crc_diff ^ i_fix_delta) == '0);
+  assign join_hdr = hdr_r[join_slot];
+  assign join_seen_index = join_hdr.seq[ACK_W-1:0];
+  assign join_repeat = (join_hdr.ftype == FT_PAYLOAD) && seen_r[join_seen_index];
+  assign seen_set = join_valid && join_pass && (join_hdr.ftype == FT_PAYLOAD) && join_hdr.ll;
 
   always_comb begin
     if (!join_pass) join_reason = LLV_BAD;
+    else if (join_repeat) join_reason = LLV_ABORTED;
     else if (join_touched) join_reason = LLV_CORRECTED;
     else join_reason = LLV_COMMIT;
+  end
+
+  // A retired number is cleared as the window moves past it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else if (i_init) begin
+      seen_r <= '0;
+    end else begin
+      if (i_seq_retire_valid) seen_r[i_seq_retire] <= 1'b0;
+      if (seen_set) seen_r[join_seen_index] <= 1'b1;
+    end
   end
 
   // TABLE FLAGS
@@ -191,8 +266,13 @@ module kd_ll_join
   // TABLE DATA
   always_ff @(posedge i_clk) begin
     if (i_crc_valid) crc_diff_r[crc_slot_r] <= crc_diff_in;
-    if (join_valid) pass_r[join_slot] <= join_pass;
+    if (alloc) raw_hdr_r[raw_slot_r] <= hdr_low_t'(i_raw_hdr[$bits(hdr_low_t)-1:0]);
+    if (join_valid) begin
+      pass_r[join_slot]   <= join_pass;
+      repeat_r[join_slot] <= join_repeat;
+    end
     if (i_status_valid) begin
+      hdr_r[i_status.slot]      <= status_hdr;
       uncorr_r[i_status.slot]   <= i_status.uncorrectable;
       touched_r[i_status.slot]  <= i_status.beat0_touched;
       ll_r[i_status.slot]       <= i_status.ll;
@@ -246,7 +326,7 @@ module kd_ll_join
 
   assign fc_head_slot = fc_head[FC_W-1-:RX_SLOT_W];
   assign fc_head_ready = !fc_empty && done_r[fc_head_slot];
-  assign fc_wanted = pass_r[fc_head_slot] && touched_r[fc_head_slot];
+  assign fc_wanted = pass_r[fc_head_slot] && touched_r[fc_head_slot] && !repeat_r[fc_head_slot];
   assign fc_pop = fc_head_ready && (!fc_wanted || i_fc_ready);
 
   assign o_fc_valid = fc_head_ready && fc_wanted;
@@ -292,6 +372,37 @@ module kd_ll_join
   // A raw flit is owed a verdict from its beat 0 until its term has been joined.
   assign o_idle = !raw_open_r && !i_crc_valid && ((crc_seen_r & ~done_r) == '0) && fc_empty;
 
+  // DRAIN MARKERS
+  // A slot retires once it is joined, its corrected beat 0 has passed and the final copy queue
+  // no longer holds it. Slots live at a link-down are marked, and the link-down is drained when
+  // the last marked slot retires, whatever flits arrive after a quick link-up.
+  assign cut = i_abort && raw_open_r && !raw_last;
+  assign retire = live_r & done_r & beat0_out_r & ~fc_held_r;
+
+  always_comb begin
+    live_nxt = live_r & ~retire;
+    if (cut) live_nxt[raw_slot_r] = 1'b0;
+    if (alloc) live_nxt[raw_slot_r] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r      <= '0;
+      beat0_out_r <= '0;
+      fc_held_r   <= '0;
+      old_r       <= '0;
+    end else begin
+      live_r <= live_nxt;
+      old_r  <= live_nxt & (old_r | {RX_SLOTS{i_link_down}});
+      if (alloc) beat0_out_r[raw_slot_r] <= 1'b0;
+      if (i_beat_valid && (i_beat_idx == '0)) beat0_out_r[i_beat_slot] <= 1'b1;
+      if (fc_pop) fc_held_r[fc_head_slot] <= 1'b0;
+      if (fc_push) fc_held_r[i_beat_slot] <= 1'b1;
+    end
+  end
+
+  assign o_drained = (old_r == '0);
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Status arrives before any corrected beat and before its CRC term
@@ -327,6 +438,13 @@ module kd_ll_join
   )));
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !o_vd_valid && !o_fc_valid);
+  // A marked slot is live, and no slot is marked while the link is up unless it was live before
+  a_old_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (old_r & ~live_r) == '0);
+  a_old_no_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc && !i_link_down) |=> !old_r[$past(
+      raw_slot_r
+  )]);
   a_hidden_owed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hidden_owed_r != 2'd3);
 `endif

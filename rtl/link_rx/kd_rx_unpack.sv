@@ -33,6 +33,10 @@ module kd_rx_unpack
     output logic                   o_nak_pending,
     input  logic                   i_nak_sent,
 
+    // sequence number that leaves the window at each delivery
+    output logic             o_seq_retire_valid,
+    output logic [ACK_W-1:0] o_seq_retire,
+
     // receive mode switch
     output logic           o_rx_sw_valid,
     output kd_mode_t       o_rx_sw_mode,
@@ -407,6 +411,23 @@ module kd_rx_unpack
   assign o_local_ack = expected_r - 1'b1;
   assign o_local_ack_valid = ack_valid_r;
   assign o_nak_pending = nak_pending_r;
+
+  // WINDOW RETIRE
+  // Delivering seq opens seq + 64 at the top of the window, whose low bits name seq - 64.
+  logic seq_retire_valid_r;
+  logic [ACK_W-1:0] seq_retire_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seq_retire_valid_r <= 1'b0;
+    else seq_retire_valid_r <= flit_start && deliver_now && !i_init;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flit_start) seq_retire_r <= c_hdr.seq[ACK_W-1:0] + ACK_W'(REPLAY_FLITS);
+  end
+
+  assign o_seq_retire_valid = seq_retire_valid_r;
+  assign o_seq_retire = seq_retire_r;
 
   // HEADER AND CONTROL OUTPUTS
   logic peer_valid_r;

@@ -473,10 +473,17 @@ package kd_link_rx_tb_pkg;
   endclass
 
   // RECEIVE REFERENCE MODEL
+  // The reason of a copy in a payload flit depends on which copy of its sequence number is
+  // joined first, so it is settled when the verdict comes out.
   typedef struct {
     int index;
     int tag;
     kd_llv_reason_e reason;
+    bit good;
+    bit fixed;
+    bit payload;
+    bit true_ll;
+    int seq;
   } exp_vd_t;
 
   typedef struct {
@@ -517,6 +524,8 @@ package kd_link_rx_tb_pkg;
     int poisons;
     int delivered;
     int dropped;
+    int repeats;
+    bit seen[128];  // sequence numbers, by their low 7 bits, that delivered an LL message
 
     function new();
       reset();
@@ -535,12 +544,36 @@ package kd_link_rx_tb_pkg;
       fcs.delete();
       peers.delete();
       sws.delete();
+      foreach (seen[k]) seen[k] = 0;
     endfunction
 
     function void init();
       expected_seq = 0;
       ack_valid = 0;
       episode = 0;
+      foreach (seen[k]) seen[k] = 0;
+    endfunction
+
+    // Reason of an emitted copy in verdict order. A payload flit whose number has delivered an LL
+    // message in the window is a repeat: aborted, and its final copy is dropped.
+    function kd_llv_reason_e settle(exp_vd_t v);
+      kd_llv_reason_e r;
+      if (!v.good) r = LLV_BAD;
+      else if (v.payload && seen[v.seq%128]) r = LLV_ABORTED;
+      else if (v.fixed) r = LLV_CORRECTED;
+      else r = LLV_COMMIT;
+      if (v.good && v.payload && v.true_ll) seen[v.seq%128] = 1;
+      if (r == LLV_ABORTED) begin
+        repeats++;
+        foreach (fcs[k]) begin
+          if (!fcs[k].hidden && fcs[k].index == v.index) begin
+            fcs.delete(k);
+            break;
+          end
+        end
+      end
+      if (r != LLV_COMMIT) poisons++;
+      return r;
     endfunction
 
     function void deliver(flit_c f);
@@ -584,8 +617,12 @@ package kd_link_rx_tb_pkg;
         exp_vd_t v;
         v.index = f.emit_index % 16;
         v.tag = f.emit_tag;
-        v.reason = !good ? LLV_BAD : f.beat0_fixed() ? LLV_CORRECTED : LLV_COMMIT;
-        if (v.reason != LLV_COMMIT) poisons++;
+        v.reason = LLV_COMMIT;
+        v.good = good;
+        v.fixed = f.beat0_fixed();
+        v.payload = (f.ftype == FT_PAYLOAD);
+        v.true_ll = f.ll;
+        v.seq = f.seq;
         vds.push_back(v);
       end
       if (good && f.beat0_fixed() && f.ll && (f.ftype == FT_IDLE || f.ftype == FT_PAYLOAD)) begin
@@ -595,8 +632,14 @@ package kd_link_rx_tb_pkg;
         c.tag = f.ll_tag;
         c.len = f.ll_len;
         for (int k = 0; k < LL_BYTES; k++) c.data[8*k+:8] = f.ll_data[k];
-        if (c.hidden) poisons++;
-        fcs.push_back(c);
+        // A hidden message has no verdict, so its repeat is settled in flit order
+        if (c.hidden && f.ftype == FT_PAYLOAD && seen[f.seq%128]) begin
+          repeats++;
+        end else begin
+          if (c.hidden) poisons++;
+          fcs.push_back(c);
+        end
+        if (c.hidden && f.ftype == FT_PAYLOAD) seen[f.seq%128] = 1;
       end
 
       if (good) begin
@@ -610,6 +653,7 @@ package kd_link_rx_tb_pkg;
           int diff = (f.seq - expected_seq) & 1023;
           if (diff == 0) begin
             deliver(f);
+            seen[(f.seq+64)%128] = 0;
             expected_seq = (expected_seq + 1) % 1024;
             ack_valid = 1;
             episode = 0;

@@ -12,6 +12,7 @@ module tb_kd_link_rx;
   logic i_rx_en;
   logic i_init;
   logic i_abort;
+  logic i_link_down;
   logic i_raw_valid;
   kd_beat_t i_raw_beat;
   logic [BEAT_IDX_W-1:0] i_raw_idx;
@@ -55,6 +56,7 @@ module tb_kd_link_rx;
   logic [4:0] o_evt_corr_symbols;
   logic o_evt_ll_poison;
   logic o_idle;
+  logic o_drained;
 
   kd_link_rx dut (
       .i_clk              (i_clk),
@@ -62,6 +64,7 @@ module tb_kd_link_rx;
       .i_rx_en            (i_rx_en),
       .i_init             (i_init),
       .i_abort            (i_abort),
+      .i_link_down        (i_link_down),
       .i_raw_valid        (i_raw_valid),
       .i_raw_beat         (i_raw_beat),
       .i_raw_idx          (i_raw_idx),
@@ -104,7 +107,8 @@ module tb_kd_link_rx;
       .o_evt_uncorr       (o_evt_uncorr),
       .o_evt_corr_symbols (o_evt_corr_symbols),
       .o_evt_ll_poison    (o_evt_ll_poison),
-      .o_idle             (o_idle)
+      .o_idle             (o_idle),
+      .o_drained          (o_drained)
   );
 
   always #1 i_clk = ~i_clk;
@@ -160,6 +164,8 @@ module tb_kd_link_rx;
   int raw_beat;
   int raw_gap;
   bit raw_skip;
+  int down_left;  // link-down cycles still to drive
+  bit down_on_cut;  // the next cut flit takes the link down
 
   always @(posedge i_clk) begin
     i_raw_valid <= 1'b0;
@@ -202,6 +208,11 @@ module tb_kd_link_rx;
           end
           raw_cur = null;
           aborts_cut++;
+          if (down_on_cut) begin
+            down_left = 2;
+            down_on_cut = 0;
+            raw_gap = 3;
+          end
         end else begin
           if (raw_beat == FLIT_BEATS - 1 && $urandom_range(0, 99) == 0) begin
             i_abort <= 1'b1;
@@ -296,6 +307,7 @@ module tb_kd_link_rx;
 
   // READY, NAK RESPONSE AND MONITORS
   bit nak_hold;
+  int fc_draw;
   longint ll_free_at;
   longint spec_due[$];
 
@@ -307,10 +319,10 @@ module tb_kd_link_rx;
       void'(spec_due.pop_front());
       ll_free_at = ((ll_free_at > cycle) ? ll_free_at : cycle) + 2;
     end
+    // Drawn every cycle, so the random stream does not depend on the final copies the DUT offers
+    fc_draw = $urandom_range(0, 99);
     i_fc_ready <= (ll_free_at <= cycle + 1) && !(spec_due.size() > 0 && spec_due[0] <= cycle + 2) &&
-        ($urandom_range(
-        0, 99
-    ) < fc_ready_pct);
+        (fc_draw < fc_ready_pct);
     i_nak_sent <= 1'b0;
     if (tb_reset) begin
       nak_hold = 0;
@@ -413,6 +425,7 @@ module tb_kd_link_rx;
         foreach (model.vds[k]) if (found < 0 && model.vds[k].index == int'(o_vd_index)) found = k;
         if (found < 0) fail($sformatf("verdict for index %0d not expected", o_vd_index));
         else begin
+          model.vds[found].reason = model.settle(model.vds[found]);
           if (model.vds[found].tag != int'(o_vd_tag) || model.vds[found].reason != o_vd_reason)
             fail($sformatf(
                  "verdict index %0d: tag %0d reason %0d, expected tag %0d reason %0d",
@@ -518,6 +531,7 @@ module tb_kd_link_rx;
     n.ftype = f.ftype;
     n.ll = f.ll;
     n.seq = f.seq;
+    n.x8 = f.x8;
     n.ll_tag = f.ll_tag;
     n.ll_len = f.ll_len;
     n.ll_data = f.ll_data;
@@ -675,6 +689,8 @@ module tb_kd_link_rx;
       "link_rx_unpack": run_unpack();
       "link_rx_ll": run_ll();
       "link_rx_random": run_random();
+      "link_rx_repeat": run_repeat();
+      "link_rx_quick_up": run_quick_up();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     check_end();
@@ -690,6 +706,7 @@ module tb_kd_link_rx;
                                           aborts_whole == 0))
       fail("random run missed an abort case");
     if (!o_idle) fail("not idle after the drain");
+    if (!o_drained) fail("flits of a link-down still held after the drain");
     $display(
         "RESULT %s: aborts cutting a flit %0d (%0d with a beat), with a last beat %0d, idle cycles %0d",
         test_name, aborts_cut, aborts_with_beat, aborts_whole, idle_high_cycles);

@@ -344,3 +344,186 @@ task automatic run_random();
   end
   drain(40000);
 endtask
+
+// FLITS READ TWICE WHOLE
+// A slip of every lane by a whole flit slot repeats the flit before it. The repeat of a payload
+// flit is dropped, and its LL copy is aborted with no final copy.
+task automatic run_repeat();
+  flit_c p;
+  flit_c f;
+  int seq = 0;
+  int want_repeats = 0;
+  fc_ready_pct = 100;
+
+  for (int width = 0; width < 2; width++) begin
+    for (int fec = 0; fec < 3; fec++) begin
+      // With LL, clean
+      p = next_payload(fec, 1, seq++);
+      p.x8 = width;
+      send(clone(p));
+      send(clone(p));
+      want_repeats++;
+
+      // Without LL: the bulk is delivered once
+      p = next_payload(fec, 0, seq++);
+      p.x8 = width;
+      send(clone(p));
+      send(clone(p));
+
+      // A repeat between two idle flits, then the next number
+      p = next_payload(fec, 1, seq++);
+      p.x8 = width;
+      send(clone(p));
+      send(idle_flit(fec, 0));
+      send(clone(p));
+      want_repeats++;
+      p = next_payload(fec, 1, seq++);
+      p.x8 = width;
+      send(clone(p));
+
+      if (fec == 0) continue;
+
+      // LL corrected in beat 0: a final copy for the first read only
+      p = next_payload(fec, 1, seq++);
+      p.x8 = width;
+      send(with_errors(clone(p), ERR_CORR, '{30}));
+      send(with_errors(clone(p), ERR_CORR, '{12, 150}));
+      want_repeats++;
+
+      // The sequence number itself corrected in the second read
+      p = next_payload(fec, 1, seq++);
+      p.x8 = width;
+      send(clone(p));
+      f = clone(p);
+      hit(f, ERR_CORR, 1, 8'h03);
+      send(f);
+      want_repeats++;
+
+      // The first read fails its CRC, so the second one is the expected flit
+      p = next_payload(fec, 1, seq++);
+      p.x8 = width;
+      send(with_errors(clone(p), ERR_MISS, '{40}));
+      send(clone(p));
+
+      // The first read is slow and the repeat overtakes it: the repeat commits, the first aborts
+      p = next_payload(fec, 1, seq++);
+      p.x8 = width;
+      f = with_errors(clone(p), ERR_CORR, '{150, 152, 154, 156, 158, 160});
+      f.status_delay = 30;
+      send(f);
+      send(clone(p));
+      want_repeats++;
+    end
+  end
+  drain(5000);
+
+  // Past the window a number is free again: fresh LL in the replay of an old number commits
+  packer.short_pct = 60;
+  for (int k = 0; k < 140; k++) begin
+    f = packed_flit(1, 1, seq);
+    if (f.ftype == FT_PAYLOAD) seq++;
+    send(f);
+  end
+  drain(20000);
+
+  if (model.repeats != want_repeats)
+    fail($sformatf("repeated LL copies %0d, expected %0d", model.repeats, want_repeats));
+  $display("RESULT %s: repeated LL copies %0d, flits dropped %0d", test_name, model.repeats,
+           model.dropped);
+endtask
+
+// QUICK LINK-UP
+// The link goes down with copies pending and is up again at once, and flits keep coming. The
+// flits held at the link-down must retire, with every verdict owed to them, within a bound.
+localparam int DRAIN_LIMIT = 120;
+
+int stale[$];
+longint down_at;
+bit down_watch;
+bit drained_low_seen;
+int max_drain_cycles;
+int idle_while_draining;
+int downs_done;
+int held_downs;
+
+always @(posedge i_clk) begin
+  i_link_down <= (down_left > 0);
+  if (down_left > 0) down_left--;
+end
+
+always @(posedge i_clk) begin
+  if (!i_rst_n || tb_reset) begin
+    down_watch = 0;
+  end else begin
+    if (i_link_down) begin
+      // Copies still owed a verdict at the link-down
+      stale.delete();
+      foreach (model.vds[k])
+      if (!(o_vd_valid && model.vds[k].index == int'(o_vd_index)))
+        stale.push_back(model.vds[k].index);
+      down_at = cycle;
+      down_watch = 1;
+      drained_low_seen = 0;
+    end else if (down_watch) begin
+      if (o_vd_valid) begin
+        foreach (stale[k]) begin
+          if (stale[k] == int'(o_vd_index)) begin
+            stale.delete(k);
+            break;
+          end
+        end
+      end
+      if (!o_drained) drained_low_seen = 1;
+      if (o_idle) idle_while_draining++;
+      if (o_drained) begin
+        if (stale.size() > 0)
+          fail($sformatf("drained with %0d verdicts owed from the link-down", stale.size()));
+        if (cycle - down_at > max_drain_cycles) max_drain_cycles = int'(cycle - down_at);
+        down_watch = 0;
+        downs_done++;
+        if (drained_low_seen) held_downs++;
+      end else if (cycle - down_at > DRAIN_LIMIT) begin
+        fail($sformatf("not drained %0d cycles after the link-down", cycle - down_at));
+        down_watch = 0;
+      end
+    end
+  end
+end
+
+task automatic run_quick_up();
+  flit_c f;
+  int seq = 0;
+  gap_pct = 0;
+
+  for (int round = 0; round < 24; round++) begin
+    int fec = round % 3;
+    fc_ready_pct = (round % 2 == 0) ? 100 : 60;
+    for (int k = 0; k < 12; k++) begin
+      f = packed_flit(fec, $urandom_range(0, 3) != 0, seq);
+      if (f.ftype == FT_PAYLOAD) seq++;
+      if (fec != 0 && $urandom_range(0, 5) == 0) f.corrupt_random(ERR_CORR, $urandom_range(1, 6));
+      f.status_delay = ($urandom_range(0, 2) == 0) ? $urandom_range(12, 30) : $urandom_range(1, 4);
+      f.x8 = (round >= 12 && round < 15);
+      send(f);
+    end
+    // The cut flit takes the link down; the next flit follows right after the link-down
+    f = idle_flit(fec, 1);
+    f.cut = 1;
+    f.x8 = (round >= 12 && round < 15);
+    down_on_cut = 1;
+    send(f);
+    while (down_on_cut) @(posedge i_clk);
+    for (int k = 0; k < 30; k++) begin
+      f = packed_flit(fec, $urandom_range(0, 3) != 0, seq);
+      if (f.ftype == FT_PAYLOAD) seq++;
+      f.status_delay = $urandom_range(1, 6);
+      send(f);
+    end
+  end
+  drain(40000);
+  // The drained flag must have dropped after most link-downs, or the case was not reached
+  if (downs_done < 24 || held_downs < 12)
+    fail($sformatf("link-downs drained %0d, with flits held %0d", downs_done, held_downs));
+  $display("RESULT %s: link-downs %0d, with flits held %0d, longest drain %0d cycles (limit %0d), idle cycles while draining %0d",
+           test_name, downs_done, held_downs, max_drain_cycles, DRAIN_LIMIT, idle_while_draining);
+endtask
