@@ -156,6 +156,7 @@ module kd_adapter
   logic rx_drained;
   logic rs_dec_idle;
   logic link_rx_idle;
+  logic link_rx_drained;
   kd_mode_t mode;
   logic sw_req;
   kd_mode_t sw_mode;
@@ -531,8 +532,9 @@ module kd_adapter
   );
 
   // LL PORT
-  // No verdict can follow once the decoder and the receive link layer hold no flit
-  assign rx_drained = rs_dec_idle && link_rx_idle;
+  // No verdict can follow for a flit of the last link-down once the receive link layer has
+  // retired it, or once the decoder and the receive link layer hold no flit at all
+  assign rx_drained = link_rx_drained || (rs_dec_idle && link_rx_idle);
 
   kd_ll_port u_ll_port (
       .i_clk       (i_clk),
@@ -729,6 +731,7 @@ module kd_adapter
       .i_rx_en            (rx_en),
       .i_init             (init),
       .i_abort            (abort),
+      .i_link_down        (link_down),
       .i_raw_valid        (raw_valid),
       .i_raw_beat         (raw_beat),
       .i_raw_idx          (raw_idx),
@@ -771,7 +774,8 @@ module kd_adapter
       .o_evt_uncorr       (evt_uncorr),
       .o_evt_corr_symbols (evt_corr_symbols),
       .o_evt_ll_poison    (link_rx_poison),
-      .o_idle             (link_rx_idle)
+      .o_idle             (link_rx_idle),
+      .o_drained          (link_rx_drained)
   );
 
   // ASSERTIONS
