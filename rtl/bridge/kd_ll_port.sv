@@ -323,9 +323,9 @@ module kd_ll_port
 
   assign vq_pop = !vd_take && !vq_empty;
 
-  // Abort sweep of stale copies once the decoder and the receive link layer have drained. A copy
-  // pending at a link-down keeps its stale mark through a quick link-up, so it is swept at the
-  // next drained cycle and never waits for an index wrap.
+  // Abort sweep of stale copies once the flits held at the link-down have left the receive path.
+  // The receive path marks those flits, so after a quick link-up new flits do not hold the sweep
+  // back and a stale copy is swept before its index can come round again.
   assign sweep_set = pending_r & stale_r;
 
   always_comb begin
