@@ -1,4 +1,4 @@
-// Proof harness for kd_ll_join: one verdict per emitted LL copy and one final copy per hidden message.
+// Proof harness for kd_ll_join: one verdict per emitted LL copy, one final copy per hidden message, drain.
 module kd_fv_ll_join
   import kd_pkg::*;
 #(
@@ -7,11 +7,16 @@ module kd_fv_ll_join
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
-    // raw flits and the abort
+    // link state, raw flits and the abort
+    input  logic                 i_init,
+    input  logic                 i_link_down,
     input  logic                 i_abort,
     input  logic                 i_raw_go,
     input  logic                 i_raw_ll,      // raw beat 0 qualifies for a speculative copy
     input  logic [ LL_TAG_W-1:0] i_raw_tag,
+    input  logic                 i_raw_seq,     // sequence number 0 or 1 of a payload header
+    input  logic                 i_retire_go,
+    input  logic                 i_retire_seq,
     input  logic                 i_crc_bad,     // raw CRC differs in bit 0
     // decoder: statuses, terms and corrected beat 0, each taken only where the decoder could give it
     input  logic                 i_st_go,
@@ -28,7 +33,8 @@ module kd_fv_ll_join
     output logic                 o_vd_valid,
     output logic [ LL_IDX_W-1:0] o_vd_index,
     output logic                 o_fc_valid,
-    output logic                 o_fc_hidden
+    output logic                 o_fc_hidden,
+    output logic                 o_drained
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
@@ -70,6 +76,8 @@ module kd_fv_ll_join
   logic copy_open_r;
   logic [LL_IDX_W-1:0] next_index_r;
   kd_ll_meta_t meta_r;
+  logic hdr_seq_r;  // raw header of the open flit
+  logic hdr_ll_r;
   logic [INDEXES-1:0] owed_r;  // emitted, not cut, no verdict yet
   logic [INDEXES-1:0][LL_TAG_W-1:0] tag_r;
 
@@ -88,6 +96,8 @@ module kd_fv_ll_join
       if (tap) next_index_r <= next_index_r + 1'b1;
       if (i_raw_go && (raw_idx_r == '0) && !i_abort) begin
         meta_r <= '{emitted: tap, tag: i_raw_tag, index: next_index_r};
+        hdr_seq_r <= i_raw_seq;
+        hdr_ll_r <= i_raw_ll;
       end
       if (cut) owed_r[meta_r.index] <= 1'b0;
       if (o_vd_valid) owed_r[o_vd_index] <= 1'b0;
@@ -107,6 +117,8 @@ module kd_fv_ll_join
   logic [SLOTS-1:0] pass_r;
   logic [SLOTS-1:0] touched_r;
   kd_ll_meta_t [SLOTS-1:0] slot_meta_r;
+  logic [SLOTS-1:0] slot_seq_r;
+  logic [SLOTS-1:0] slot_ll_r;
   logic [SLOTS-1:0] uncorr_r;
   logic [SLOTS-1:0][31:0] slot_crc_r;
   logic [SLOTS-1:0][LL_TAG_W-1:0] cb_tag_r;
@@ -127,6 +139,25 @@ module kd_fv_ll_join
   assign cb_valid = i_cb_go && complete_r[head_r] && status_r[head_r] &&
       !(i_cb_ll && (cb_ll_count_r == 3'd4));
   assign fix_pass = !uncorr_r[i_fix_slot] && (fix_delta == slot_crc_r[i_fix_slot]);
+
+  // REPEAT MODEL
+  // Every header is a payload header, so a passing flit is a repeat when its number is marked.
+  // A passing flit with LL marks its number; a retire and link-up clear marks.
+  logic [1:0] seen_r;
+  logic [SLOTS-1:0] repeat_r;
+  logic fix_repeat;
+
+  assign fix_repeat = seen_r[slot_seq_r[i_fix_slot]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      seen_r <= '0;
+    end else begin
+      if (i_retire_go) seen_r[i_retire_seq] <= 1'b0;
+      if (fix_valid && fix_pass && slot_ll_r[i_fix_slot]) seen_r[slot_seq_r[i_fix_slot]] <= 1'b1;
+    end
+    if (fix_valid) repeat_r[i_fix_slot] <= fix_repeat;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,6 +184,8 @@ module kd_fv_ll_join
     end
     if (raw_last) begin
       slot_meta_r[tail_r] <= meta_r;
+      slot_seq_r[tail_r]  <= hdr_seq_r;
+      slot_ll_r[tail_r]   <= hdr_ll_r;
       slot_crc_r[tail_r]  <= crc_diff;
     end
     if (st_valid) begin
@@ -180,6 +213,16 @@ module kd_fv_ll_join
     cb_beat[63:32] = cb_desc;
   end
 
+  // Every raw header is a payload header with one of two sequence numbers, so repeats occur
+  kd_hdr_t raw_hdr;
+
+  always_comb begin
+    raw_hdr = '0;
+    raw_hdr.ftype = FT_PAYLOAD;
+    raw_hdr.ll = i_raw_ll;
+    raw_hdr.seq = kd_seq_t'(i_raw_seq);
+  end
+
   // JOINER
   logic [SLOTS-1:0] slot_known;
   kd_fec_e [SLOTS-1:0] slot_fec;
@@ -201,8 +244,11 @@ module kd_fv_ll_join
   kd_ll_join dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_init            (i_init),
+      .i_link_down       (i_link_down),
       .i_abort           (i_abort),
       .i_raw_valid       (i_raw_go),
+      .i_raw_hdr         (raw_hdr),
       .i_raw_idx         (raw_idx_r),
       .i_crc_valid       (crc_valid_r),
       .i_crc_calc        (crc_diff_r),
@@ -216,6 +262,8 @@ module kd_fv_ll_join
       .i_beat            (cb_beat),
       .i_beat_idx        (BEAT_IDX_W'(0)),
       .i_beat_slot       (head_r),
+      .i_seq_retire_valid(i_retire_go),
+      .i_seq_retire      (ACK_W'(i_retire_seq)),
       .o_slot_known      (slot_known),
       .o_slot_fec        (slot_fec),
       .o_slot_flit_num   (slot_flit_num),
@@ -236,8 +284,28 @@ module kd_fv_ll_join
       .o_evt_uncorr      (evt_uncorr),
       .o_evt_corr_symbols(evt_corr_symbols),
       .o_evt_ll_poison   (evt_ll_poison),
-      .o_idle            (idle)
+      .o_idle            (idle),
+      .o_drained         (o_drained)
   );
+
+  // LINK-DOWN MODEL
+  // Copies owed a verdict at a link-down are stale, as the LL port marks them. Once the joiner
+  // reports the link-down drained, the port sweeps them, so no verdict may follow.
+  logic [INDEXES-1:0] stale_r;
+  logic stale_verdict;
+
+  assign stale_verdict = o_vd_valid && stale_r[o_vd_index];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else begin
+      if (i_link_down) stale_r <= stale_r | owed_r;
+      if (cut) stale_r[meta_r.index] <= 1'b0;
+      if (o_vd_valid) stale_r[o_vd_index] <= 1'b0;
+      if (tap) stale_r[next_index_r] <= i_link_down;
+    end
+  end
 
   // FINAL COPY MODEL
   // A flit owes a final copy when its corrected header has LL, its CRC passed and a correction
@@ -255,7 +323,8 @@ module kd_fv_ll_join
   assign fc_taken = o_fc_valid && i_fc_ready;
   assign joined_emitted = fix_valid && slot_meta_r[i_fix_slot].emitted;
   assign cb_owes = i_cb_ll && touched_r[head_r] &&
-      (termed_r[head_r] ? pass_r[head_r] : (fix_valid && (i_fix_slot == head_r) && fix_pass));
+      (termed_r[head_r] ? (pass_r[head_r] && !repeat_r[head_r]) :
+                          (fix_valid && (i_fix_slot == head_r) && fix_pass && !fix_repeat));
 
   always_comb begin
     fc_any_owed = 1'b0;
@@ -274,7 +343,7 @@ module kd_fv_ll_join
     end else begin
       if (cb_valid) fc_owed_r[head_r] <= cb_owes;
       if (fix_valid && cb_ll_r[i_fix_slot] && !complete_r[i_fix_slot] && fix_pass &&
-          touched_r[i_fix_slot]) begin
+          touched_r[i_fix_slot] && !fix_repeat) begin
         fc_owed_r[i_fix_slot] <= 1'b1;
       end
       if (fc_taken) fc_owed_r[fc_slot] <= 1'b0;
@@ -308,6 +377,10 @@ module kd_fv_ll_join
                    (o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index)));
   a_verdict_only_at_join :
   assert property (@(posedge i_clk) !i_rst_n || !o_vd_valid || joined_emitted);
+  // A passing repeat is aborted, and nothing else is aborted at the join
+  a_repeat_aborted :
+  assert property (@(posedge i_clk) !i_rst_n || !joined_emitted ||
+                   ((vd_reason == LLV_ABORTED) == (fix_pass && fix_repeat)));
   // One final copy per flit that owes one, hidden exactly when no copy was emitted
   a_final_owed :
   assert property (@(posedge i_clk) !i_rst_n || !fc_taken || fc_any_owed);
@@ -316,6 +389,9 @@ module kd_fv_ll_join
                    (o_fc_hidden == !slot_meta_r[fc_slot].emitted));
   a_final_tag :
   assert property (@(posedge i_clk) !i_rst_n || !fc_taken || (fc_tag == cb_tag_r[fc_slot]));
+  // No verdict for a copy of the last link-down once the joiner reports it drained
+  a_drained_no_stale :
+  assert property (@(posedge i_clk) !i_rst_n || !stale_verdict || !o_drained);
 
   c_verdict_after_cut :
   cover property (@(posedge i_clk) i_rst_n && o_vd_valid && cut_seen_r);
@@ -325,6 +401,10 @@ module kd_fv_ll_join
   cover property (@(posedge i_clk) i_rst_n && cut);
   c_hidden_final :
   cover property (@(posedge i_clk) i_rst_n && fc_taken && o_fc_hidden);
+  c_stale_verdict :
+  cover property (@(posedge i_clk) i_rst_n && stale_verdict && !i_link_down);
+  c_repeat :
+  cover property (@(posedge i_clk) i_rst_n && o_vd_valid && (vd_reason == LLV_ABORTED));
 `else
   // CONCURRENT FORM (simulation)
   a_verdict_owed :
@@ -336,6 +416,9 @@ module kd_fv_ll_join
                    joined_emitted |-> o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index));
   a_verdict_only_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd_valid |-> joined_emitted);
+  a_repeat_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   joined_emitted |-> (vd_reason == LLV_ABORTED) == (fix_pass && fix_repeat));
   a_final_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_taken |-> fc_any_owed);
   a_final_hidden :
@@ -343,6 +426,8 @@ module kd_fv_ll_join
                    fc_taken |-> o_fc_hidden == !slot_meta_r[fc_slot].emitted);
   a_final_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_taken |-> fc_tag == cb_tag_r[fc_slot]);
+  a_drained_no_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_verdict |-> !o_drained);
 `endif
 
 endmodule

@@ -8,10 +8,15 @@ module tb_fv_ll_join;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
+  logic i_init;
+  logic i_link_down;
   logic i_abort;
   logic i_raw_go;
   logic i_raw_ll;
   logic [LL_TAG_W-1:0] i_raw_tag;
+  logic i_raw_seq;
+  logic i_retire_go;
+  logic i_retire_seq;
   logic i_crc_bad;
   logic i_st_go;
   logic [RX_SLOT_W-1:0] i_st_slot;
@@ -28,14 +33,20 @@ module tb_fv_ll_join;
   logic [LL_IDX_W-1:0] o_vd_index;
   logic o_fc_valid;
   logic o_fc_hidden;
+  logic o_drained;
 
   kd_fv_ll_join harness (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_init      (i_init),
+      .i_link_down (i_link_down),
       .i_abort     (i_abort),
       .i_raw_go    (i_raw_go),
       .i_raw_ll    (i_raw_ll),
       .i_raw_tag   (i_raw_tag),
+      .i_raw_seq   (i_raw_seq),
+      .i_retire_go (i_retire_go),
+      .i_retire_seq(i_retire_seq),
       .i_crc_bad   (i_crc_bad),
       .i_st_go     (i_st_go),
       .i_st_slot   (i_st_slot),
@@ -51,7 +62,8 @@ module tb_fv_ll_join;
       .o_vd_valid  (o_vd_valid),
       .o_vd_index  (o_vd_index),
       .o_fc_valid  (o_fc_valid),
-      .o_fc_hidden (o_fc_hidden)
+      .o_fc_hidden (o_fc_hidden),
+      .o_drained   (o_drained)
   );
 
   always #1 i_clk = ~i_clk;
@@ -68,12 +80,16 @@ module tb_fv_ll_join;
   int unsigned aborts_on_last = 0;
   int unsigned hidden_finals = 0;
   int unsigned finals = 0;
+  int unsigned stale_verdicts = 0;
+  int unsigned repeats = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       if (o_vd_valid) verdicts++;
       if (harness.cut) cuts++;
       if (i_abort && harness.raw_last && harness.copy_open_r) aborts_on_last++;
+      if (harness.stale_verdict) stale_verdicts++;
+      if (o_vd_valid && harness.vd_reason == LLV_ABORTED) repeats++;
       if (harness.fc_taken) begin
         finals++;
         if (o_fc_hidden) hidden_finals++;
@@ -85,6 +101,11 @@ module tb_fv_ll_join;
 
   // Every slot and term choice is random; the harness takes only those the decoder could give
   task automatic drive_cycle();
+    i_init = ($urandom_range(0, 99) == 0);
+    i_link_down = ($urandom_range(0, 39) == 0);
+    i_raw_seq = ($urandom_range(0, 1) == 0);
+    i_retire_go = ($urandom_range(0, 7) == 0);
+    i_retire_seq = ($urandom_range(0, 1) == 0);
     i_abort = ($urandom_range(0, 29) == 0);
     i_raw_go = ($urandom_range(0, 3) != 0);
     i_raw_ll = ($urandom_range(0, 1) == 0);
@@ -119,9 +140,11 @@ module tb_fv_ll_join;
         @(negedge i_clk);
       end
     end
-    $display("RESULT formal_ll_join verdicts=%0d cuts=%0d aborts_on_last_beat=%0d finals=%0d hidden=%0d",
-             verdicts, cuts, aborts_on_last, finals, hidden_finals);
-    if (verdicts == 0 || cuts == 0 || aborts_on_last == 0 || hidden_finals == 0)
+    $display(
+        "RESULT formal_ll_join verdicts=%0d cuts=%0d aborts_on_last_beat=%0d finals=%0d hidden=%0d stale=%0d repeats=%0d",
+        verdicts, cuts, aborts_on_last, finals, hidden_finals, stale_verdicts, repeats);
+    if (verdicts == 0 || cuts == 0 || aborts_on_last == 0 || hidden_finals == 0 ||
+        stale_verdicts == 0 || repeats == 0)
       $fatal(1, "TEST FAILED: a case was never reached");
     $display("TEST PASSED");
     $finish;
