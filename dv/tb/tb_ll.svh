@@ -94,6 +94,10 @@ class kd_ll_sb;
   int unsigned n_verdicts_stray;
   int unsigned n_misread;
   int unsigned n_misread_copies;
+  int unsigned n_repeats;
+  // Sequence numbers, by their low 7 bits, whose payload flit delivered an LL message. A number is
+  // free again once it is sent as new.
+  bit seen[128];
 
   function new(string name);
     this.name = name;
@@ -125,6 +129,7 @@ class kd_ll_sb;
     obs_spec = {};
     obs_final = {};
     obs_verdict = {};
+    foreach (seen[k]) seen[k] = 0;
   endfunction
 
   function void disrupt();
@@ -144,6 +149,7 @@ class kd_ll_sb;
     bit [31:0] desc;
     clean_ll = r.clean.ll();
     m = null;
+    if (r.new_seq >= 0) seen[r.new_seq%128] = 0;
 
     // placement: the next accepted message, exactly once
     if (clean_ll && !r.cut) begin
@@ -238,8 +244,12 @@ class kd_ll_sb;
     if (raw_ll) begin
       if (!clean_ll) n_spurious++;
       exp_spec.push_back(e);
+    end else if (r.correctable && !r.cut && repeat_of(r)) begin
+      // A hidden message in a repeated payload flit gets no verdict and no final copy
+      n_repeats++;
     end else if (r.correctable) begin
       n_hidden++;
+      if (r.clean.ftype() == FT_PAYLOAD && !r.cut) seen[r.seq%128] = 1;
       exp_hidden.push_back(e);
     end else begin
       n_lost_hidden++;
@@ -529,12 +539,28 @@ class kd_ll_sb;
     return 1;
   endfunction
 
+  // A payload flit whose number has already delivered an LL message is a repeat
+  function bit repeat_of(kd_flit_rec r);
+    return r.clean.ftype() == FT_PAYLOAD && seen[r.seq%128];
+  endfunction
+
   function void check_verdict(kd_ll_exp e, kd_ll_obs o);
     bit ok;
     int lat;
+    // Repeats are settled in verdict order, the order in which the receiver joins the flits. Only a
+    // joined flit marks its number: a copy aborted for a cut or a link drop does not.
+    if (e.outcome != LLV_BAD && repeat_of(e.rec)) begin
+      e.outcome = LLV_ABORTED;
+      e.final_expected = 0;
+      n_repeats++;
+    end else if (e.rec.clean.ftype() == FT_PAYLOAD && e.true_ll &&
+                 (o.reason == LLV_COMMIT || o.reason == LLV_CORRECTED)) begin
+      seen[e.rec.seq%128] = 1;
+    end
     case (e.outcome)
       LLV_COMMIT: ok = o.commit && o.reason == LLV_COMMIT;
       LLV_CORRECTED: ok = !o.commit && o.reason == LLV_CORRECTED;
+      LLV_ABORTED: ok = !o.commit && o.reason == LLV_ABORTED;
       default: ok = !o.commit && o.reason == LLV_BAD;
     endcase
     // Around a link drop the copy may instead be aborted, and a flit cut at the transmit pins
@@ -609,8 +635,8 @@ class kd_ll_sb;
         name, n_sent, n_placed, n_copies, n_verdicts[0], n_verdicts[1], n_verdicts[2],
         n_verdicts[3], n_final, n_committed, n_hidden, n_spurious, n_lost_hidden, n_flushed);
     $display(
-        "%s: %0d LL flits read across a slip, %0d copies matching no flit (%0d with a verdict)",
-        name, n_misread, n_stray, n_verdicts_stray);
+        "%s: %0d LL flits read across a slip, %0d copies matching no flit (%0d with a verdict), %0d repeated payload flits",
+        name, n_misread, n_stray, n_verdicts_stray, n_repeats);
   endfunction
 endclass
 
