@@ -332,7 +332,10 @@ comes with the abort only when it completes its flit, gives complete flits conse
 one status, one CRC term and one corrected beat 0, in any order between flits but in that order within one.
 Statuses and terms name free slots; the harness takes only those the decoder could give. The raw CRC follows
 one cycle after the last beat. The CRC words and the correction term stand on one bit each, because the
-joiner compares them whole.
+joiner compares them whole. Every raw header is a payload header with sequence number 0 or 1, so repeats
+occur within the bound, and the harness keeps its own mark per number under the repeat rule. Link-up,
+link-down and window retires come at any cycle. Copies owed a verdict in a link-down cycle are stale, as
+the LL port marks them.
 
 .. list-table::
    :header-rows: 1
@@ -345,8 +348,14 @@ joiner compares them whole.
      - a joined flit with an emitted copy gives that copy its verdict in the cycle of the join, and no
        other event gives one
    * - ``a_final_owed``, ``a_final_hidden``, ``a_final_tag``
-     - a final copy leaves only for a flit whose corrected header has LL, whose CRC passed and whose beat 0
-       was corrected, once, with the corrected tag, and hidden exactly when no copy was emitted for the flit
+     - a final copy leaves only for a flit whose corrected header has LL, whose CRC passed, whose beat 0
+       was corrected and which is not a repeat, once, with the corrected tag, and hidden exactly when no
+       copy was emitted for the flit
+   * - ``a_repeat_aborted``
+     - a joined copy is aborted exactly when its flit passes and is a repeat
+   * - ``a_drained_no_stale``
+     - no verdict for a stale copy while ``o_drained`` is high, so the LL port's sweep never gives a
+       second one
 
 Together they give one verdict per emitted copy that is not cut, none for a cut copy, and one final copy per
 hidden message. The proof is bounded: 13 steps cover about three flits, with cuts, an abort on a last beat
@@ -380,8 +389,11 @@ one proof running side by side.
      - 7, 180, 10
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
      - 399, 702, 1
+   * - ll_join ``bmc``, ``cover``
+     - 587, 32
 
-The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof. The two
+The ``ll_join`` times were measured with ``formal/run.sh ll_join`` and ``FORMAL_JOBS=2`` at a load
+average of 11 to 13. Without the harness's own repeat marks the two tasks took 255 and 7 seconds. The receive ``order`` task takes about three minutes, above the two minutes we aim at per proof. The two
 ``axi_otab`` prove tasks took 399 and 702 seconds side by side at a load average of 9 to 15 after the
 skip input was added (311 and 561 before it, at a load average of 25 to 35), and the read task alone 53
 seconds before it. With ``FORMAL_JOBS=1`` the ``cover_wr`` engine waited for ``prove_wr`` and then took
@@ -452,4 +464,4 @@ was never reached.
        responses by ID and by entry; the corners of the cover points must occur
    * - ``formal_ll_join``
      - 1,500 runs of 60 cycles from reset with random beats, aborts, statuses, terms and corrected beats;
-       cut copies, aborts on a last beat and hidden final copies must occur
+       cut copies, aborts on a last beat, hidden final copies, stale verdicts and repeats must occur
