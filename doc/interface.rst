@@ -703,6 +703,9 @@ Where requests meet
    * - receiver verdict for an LL copy during or after a link-down
      - passed on; only copies still pending once the flits held at the link-down have left the receive
        path get an aborted verdict
+   * - two payload flits with one sequence number pass with LL in the receive window (a flit read twice,
+       or a replay)
+     - the LL message of one of them is delivered and the other copy is aborted; which one is free
 
 Registers
 ---------
