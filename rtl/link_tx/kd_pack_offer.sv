@@ -116,9 +116,6 @@ module kd_pack_offer
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NC; c++) begin : g_assert
-    a_queued_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_desc0[c].exists |-> MSG_WORDS_W'(i_desc0[c].words - i_pos[c]) <= MSG_WORDS_W'(MSGQ_DEPTH * 16));
     a_cur_in_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 8'(offer[c].cur.words) <= offer[c].bound.words);
     // an offer that ends the message holds all of it, at most 63 words

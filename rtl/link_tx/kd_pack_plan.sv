@@ -556,6 +556,12 @@ module kd_pack_plan
     a_lines_per_flit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         var_r.lines[c] <= 3'(MAX_LINES_PER_FLIT) && var_ll_r.lines[c] <= 3'(MAX_LINES_PER_FLIT));
+    // Once a plan with LL is taken, the queues follow that variant and the other one lags them until
+    // the next pass replaces it. Its offers are not used in that time for a class the two differ in.
+    a_queued_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_desc0[c].exists && !(consumed_r && take_ll_r)
+        |-> MSG_WORDS_W'(i_desc0[c].words - var_r.pos[c]) <= MSG_WORDS_W'(MSGQ_DEPTH * 16));
     a_take_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         plan_r[0].take[c] <= 5'd16 && plan_r[1].take[c] <= 5'd16 && plan_r[2].take[c] <= 5'd16 &&
