@@ -147,9 +147,12 @@ module tb_lane_train;
   always @(posedge clk) cycle <= cycle + 1;
 
   // FLIT CONTENT
+  bit end_lookalike;  // beat 0 of every flit holds a data word that reads as an end word
+
   function automatic logic [31:0] flit_word(int side, int num, int beat, int word);
     if (beat == 0 && word == 0) return 32'(num);
     if (beat == 0 && word == 1) return 32'h0;  // switch marker slot
+    if (end_lookalike && beat == 0 && word == 5) return tw_make(TW_END, PHY_LANE_W'(num), 8'(num));
     return (32'(num) * 32'h9E37_79B1) ^ 32'(beat << 24) ^ 32'(word << 16) ^ 32'(side << 30)
         ^ 32'h0000_5A5A;
   endfunction
@@ -671,6 +674,7 @@ module tb_lane_train;
     slip          = '{0, 0};
     status_model  = 2'b11;
     ignore_data   = 1'b0;
+    end_lookalike = (test_name == "lane_train_end_lookalike");
     for (int d = 0; d < 2; d++)
     for (int p = 0; p < PHY_LANES; p++) skew[d][p] = 3'($urandom_range(0, MAX_SKEW));
 
@@ -778,6 +782,17 @@ module tb_lane_train;
           $display("side 0 not retraining: state %0d", link_state[0]);
           errors++;
         end
+        wait_up(20000);
+        run_flits(100);
+      end
+      // flit 0 after the bring-up and after the retrain carries an end word in lane 5
+      "lane_train_end_lookalike": begin
+        wait_up(20000);
+        run_flits(100);
+        retrain_cmd[1] <= 1'b1;
+        @(posedge clk);
+        retrain_cmd[1] <= 1'b0;
+        repeat (10) @(posedge clk);
         wait_up(20000);
         run_flits(100);
       end
