@@ -49,7 +49,8 @@ cycle of flit 0. The receiver takes the first cycle in which at most half of the
 carry an end word. A data word of flit 0 can pass for an end word, and an end word can be corrupted, so
 one lane alone must not move the boundary. From then on a flit takes 4 cycles at x16 and 8 at x8, and
 ``o_rx_flit_num`` counts flit slots from 0. Because flits follow each other without a gap while the link
-is up, the boundary never needs to be found again.
+is up, the boundary never needs to be found again. The ``lane_train_end_lookalike`` test puts a data word
+that reads as an end word into beat 0 of every flit, at bring-up and after a retrain.
 
 A receiver that has lost the boundary (a slipped lane word, a missed mode switch, or a peer that stopped
 sending flits) sees only failing flits. The lane layer judges every flit: it fails when the decoder finds
