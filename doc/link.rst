@@ -45,12 +45,13 @@ Flit alignment
 
 Flits start at an agreed boundary after training: the transmitter sends end-of-training words on every lane
 until its first flit, and the first cycle in which no active logical lane carries an end word is the first
-cycle of flit 0. The receiver takes the first cycle in which at most half of the active logical lanes
-carry an end word. A data word of flit 0 can pass for an end word, and an end word can be corrupted, so
-one lane alone must not move the boundary. From then on a flit takes 4 cycles at x16 and 8 at x8, and
-``o_rx_flit_num`` counts flit slots from 0. Because flits follow each other without a gap while the link
-is up, the boundary never needs to be found again. The ``lane_train_end_lookalike`` test puts a data word
-that reads as an end word into beat 0 of every flit, at bring-up and after a retrain.
+cycle of flit 0. The receiver takes the first cycle in which one half of the active logical lanes (0 to
+7 or 8 to 15 at x16, 0 to 3 or 4 to 7 at x8) carries no end word. A data word of flit 0 can pass for an
+end word, and an end word can be corrupted, so one lane alone must not move the boundary. From then on a
+flit takes 4 cycles at x16 and 8 at x8, and ``o_rx_flit_num`` counts flit slots from 0. Because flits
+follow each other without a gap while the link is up, the boundary never needs to be found again. The
+``lane_train_end_lookalike`` test puts a data word that reads as an end word into beat 0 of every flit,
+at bring-up and after a retrain.
 
 A receiver that has lost the boundary (a slipped lane word, a missed mode switch, or a peer that stopped
 sending flits) sees only failing flits. The lane layer judges every flit: it fails when the decoder finds

@@ -62,8 +62,8 @@ module kd_lane_rx
   logic [CYC_W-1:0] cyc_r;
   logic [7:0] flit_num_r;
   logic end_all;
-  logic end_few;
-  logic [4:0] end_lanes;
+  logic end_low;  // an end word on a lane of the lower half
+  logic end_high;
   logic detect;
   logic active;
   logic flit_first;
@@ -73,20 +73,21 @@ module kd_lane_rx
   kd_mode_t cur_mode;
 
   always_comb begin
-    end_all   = 1'b1;
-    end_lanes = '0;
+    end_all  = 1'b1;
+    end_low  = 1'b0;
+    end_high = 1'b0;
     for (int l = 0; l < DATA_LANES; l++) begin
       if (mode_r.width == WIDTH_X16 || l < HALF_LANES) begin
-        if (tw_is(lane_word[l], TW_END)) end_lanes = end_lanes + 5'd1;
-        else end_all = 1'b0;
+        if (!tw_is(lane_word[l], TW_END)) end_all = 1'b0;
+        else if (l < ((mode_r.width == WIDTH_X16) ? HALF_LANES : HALF_LANES / 2)) end_low = 1'b1;
+        else end_high = 1'b1;
       end
     end
   end
 
-  // The first cycle in which at most half of the lanes carry end words opens flit 0. A data word of
+  // The first cycle in which one half of the lanes carries no end word opens flit 0. A data word of
   // flit 0 can pass for an end word, and an end word can be corrupted, so one lane must not decide.
-  assign end_few = end_lanes <= ((mode_r.width == WIDTH_X16) ? 5'(HALF_LANES) : 5'(HALF_LANES / 2));
-  assign detect = i_align_en && !aligned_r && seen_end_r && end_few;
+  assign detect = i_align_en && !aligned_r && seen_end_r && !(end_low && end_high);
   assign active = aligned_r || detect;
   assign cur_cyc = aligned_r ? cyc_r : '0;
   assign flit_first = active && (cur_cyc == '0);

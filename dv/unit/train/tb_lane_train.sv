@@ -152,7 +152,8 @@ module tb_lane_train;
   function automatic logic [31:0] flit_word(int side, int num, int beat, int word);
     if (beat == 0 && word == 0) return 32'(num);
     if (beat == 0 && word == 1) return 32'h0;  // switch marker slot
-    if (end_lookalike && beat == 0 && word == 5) return tw_make(TW_END, PHY_LANE_W'(num), 8'(num));
+    if (end_lookalike && beat == 0 && word == ((num % 2 == 0) ? 5 : 12))
+      return tw_make(TW_END, PHY_LANE_W'(num), 8'(num));
     return (32'(num) * 32'h9E37_79B1) ^ 32'(beat << 24) ^ 32'(word << 16) ^ 32'(side << 30)
         ^ 32'h0000_5A5A;
   endfunction
@@ -785,16 +786,18 @@ module tb_lane_train;
         wait_up(20000);
         run_flits(100);
       end
-      // flit 0 after the bring-up and after the retrain carries an end word in lane 5
+      // flit 0 after the bring-up and after each retrain carries an end word in lane 5 or 12
       "lane_train_end_lookalike": begin
         wait_up(20000);
         run_flits(100);
-        retrain_cmd[1] <= 1'b1;
-        @(posedge clk);
-        retrain_cmd[1] <= 1'b0;
-        repeat (10) @(posedge clk);
-        wait_up(20000);
-        run_flits(100);
+        for (int r = 0; r < 4; r++) begin
+          retrain_cmd[r%2] <= 1'b1;
+          @(posedge clk);
+          retrain_cmd[r%2] <= 1'b0;
+          repeat (10) @(posedge clk);
+          wait_up(20000);
+          run_flits(100 + r);
+        end
       end
       "lane_train_repair": begin
         repair_thresh[1] <= 16'd8;
