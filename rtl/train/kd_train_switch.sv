@@ -61,7 +61,6 @@ module kd_train_switch
   logic rerun_r;
   logic [HOLD_W-1:0] holdoff_r;
   kd_mode_t req_mode;
-  logic sw_req_r;
 
   assign req_mode = mode_clean(i_mode_req);
   assign o_my_sw  = '{new_mode: agreed_r, old_mode: sw_old_r, busy: busy_r};
@@ -130,11 +129,11 @@ module kd_train_switch
       target_r      <= MODE_BASE;
       rerun_r       <= 1'b0;
       holdoff_r     <= '0;
-      sw_req_r      <= 1'b0;
+      o_sw_req      <= 1'b0;
       o_sw_mode     <= MODE_BASE;
       o_evt_sw_done <= 1'b0;
     end else begin
-      sw_req_r      <= 1'b0;
+      o_sw_req      <= 1'b0;
       o_evt_sw_done <= 1'b0;
       if (holdoff_r != '0) holdoff_r <= holdoff_r - 1'b1;
       if (i_mode_req_wr) want_r <= 1'b1;
@@ -164,7 +163,7 @@ module kd_train_switch
         tx_done_r <= 1'b0;
         rx_done_r <= 1'b0;
         wait_r    <= 1'b0;
-        sw_req_r  <= 1'b1;
+        o_sw_req  <= 1'b1;
         o_sw_mode <= agree_mode;
         if (o_accept && wait_r) want_r <= 1'b0;  // the peer's request won
         if (i_ack) want_r <= i_mode_req_wr;
@@ -186,7 +185,7 @@ module kd_train_switch
       // rerun after a retrain
       if (i_up && rerun_r) begin
         rerun_r   <= 1'b0;
-        sw_req_r  <= 1'b1;
+        o_sw_req  <= 1'b1;
         o_sw_mode <= agreed_r;
       end
 
@@ -202,9 +201,6 @@ module kd_train_switch
     end
   end
 
-  // An agreement or rerun in the cycle in which the link leaves up gives no request. The retrain
-  // or link-down carries the switch on, and the transmitter is aborted in that cycle anyway.
-  assign o_sw_req  = sw_req_r && i_up;
   assign o_mode    = mode_r;
   assign o_busy    = busy_r;
   assign o_pending = wait_r || rerun_r;
