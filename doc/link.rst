@@ -336,8 +336,9 @@ three ways:
 A silence of 2,048 cycles means that about seven ALIVE messages in a row were lost, so sideband errors
 alone do not take the link down. The ``lane_train_peer_reset`` test holds one adapter in reset for 6,144
 cycles in each of the up, switch, repair and retrain states (the last after the RETRAIN exchange has
-finished) and measures 2,004 to 2,048 cycles from the reset to the other adapter's drain, with a 12-cycle
-sideband.
+finished) and measures 1,810 to 2,048 cycles from the reset to the other adapter's drain, with a 12-cycle
+sideband. The shortest is the reset in the up state, which lands on the third byte of a sideband message,
+so the message is cut and the silence counts from the one before it.
 
 LL copies at an abort
 ~~~~~~~~~~~~~~~~~~~~~

@@ -62,7 +62,9 @@ Unit tests
      - ``kd_lane``, ``kd_train``, ``kd_regs``
      - bring-up with skew, reversal and a stuck lane in both widths; every register, W1C, counters, an
        access in the first cycle after reset; in every ``lane_train`` test, the CRC-8 of each sideband
-       message sent and that payload bits its type does not define are zero
+       message sent, that payload bits its type does not define are zero, and that the sideband valid is
+       low while an adapter is in reset and in the first cycle after (``lane_train_peer_reset`` lands one
+       reset on the third byte of a message)
    * - ``link_tx_wrr``, ``link_tx_wrr_ratio``
      - ``kd_flit_packer``
      - weighted round robin shares of saturated classes against their weights, within 10% of each share.

@@ -285,8 +285,10 @@ module kd_sideband
     else if (tx_valid_r) tx_shift_r <= {8'h00, tx_shift_r[MSG_W-1:8]};
   end
 
-  assign o_sb_tx_valid = tx_valid_r;
-  assign o_sb_tx_data  = tx_valid_r ? tx_shift_r[7:0] : 8'h00;
+  // The register is still set in the first cycle of a reset, so the pin is gated
+  // to drop a message at once.
+  assign o_sb_tx_valid = tx_valid_r && i_rst_n;
+  assign o_sb_tx_data  = o_sb_tx_valid ? tx_shift_r[7:0] : 8'h00;
 
   // PEER WATCH
   // Every good message restarts the watch, so a live peer is never quiet for
@@ -317,6 +319,8 @@ module kd_sideband
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {ack_pop, req_sent, alive_sent}
   ));
+  a_tx_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !$past(i_rst_n) |-> !o_sb_tx_valid);
   a_tx_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       tx_valid_r

@@ -599,8 +599,13 @@ module tb_lane_train;
   endtask
 
   // Hold side 1 in reset until well past the silence limit and time side 0's link-down
-  task automatic reset_peer(string what);
+  task automatic reset_peer(string what, bit mid_message = 1'b0);
     longint start;
+    // land the reset on the third byte of a message
+    if (mid_message) begin
+      while (!sb_tx_valid[1]) @(posedge clk);
+      repeat (2) @(posedge clk);
+    end
     rst_n[1] <= 1'b0;
     @(posedge clk);
     start = cycle;
@@ -930,7 +935,7 @@ module tb_lane_train;
         repair_thresh[0] <= 16'd8;
         wait_up(20000);
         run_flits(50);
-        reset_peer("up");
+        reset_peer("up", 1'b1);
         write_mode(0, '{width: WIDTH_X16, fec: FEC_P8});
         wait_state(0, LS_SWITCH, 2000);
         reset_peer("switch");
@@ -959,6 +964,10 @@ module tb_lane_train;
     if (test_name == "lane_train_bringup") expect_drains = '{2, 1};
     if (test_name == "lane_train_sb_timeout") expect_drains = '{1, 1};
     if (test_name == "lane_train_peer_reset") expect_drains = '{4, 0};
+    if (test_name == "lane_train_peer_reset" && sb_reset_cut == 0) begin
+      $display("no reset landed in the middle of a sideband message");
+      errors++;
+    end
     if (drain_count[0] != expect_drains[0] || drain_count[1] != expect_drains[1]) begin
       $display("drains %0d %0d, %0d %0d expected", drain_count[0], drain_count[1],
                expect_drains[0], expect_drains[1]);
@@ -1125,6 +1134,25 @@ module tb_lane_train;
           end
         end
       end
+    end
+  end
+
+  // SIDEBAND AT RESET
+  // The valid is low in every cycle of a reset and in the first cycle after it
+  logic [1:0] rst_n_q;
+  logic [1:0] sb_valid_last;
+  int sb_reset_cut = 0;  // resets that landed in the middle of a message
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (cycle > 1 && rst_n_q[s] && !rst_n[s] && sb_valid_last[s]) sb_reset_cut++;
+      if (cycle > 1 && (!rst_n[s] || !rst_n_q[s]) && sb_tx_valid[s] !== 1'b0) begin
+        $display("%0t side %0d: sideband valid %b in reset or the first cycle after", $time, s,
+                 sb_tx_valid[s]);
+        errors++;
+      end
+      rst_n_q[s] <= rst_n[s];
+      sb_valid_last[s] <= sb_tx_valid[s];
     end
   end
 
