@@ -289,6 +289,12 @@ one of the two modes with the larger slot space. When that is the old mode, both
 again without a new sideband exchange. When the slot spaces are equal or the new mode has more, the switch
 counts as done.
 
+A switch is agreed only in a cycle in which the adapter stays up, so the switch state that its RETRAIN
+message or acknowledge reports is the one it acts on. A SWITCH request that arrives in the cycle in which a
+retrain or a link-down starts is answered busy. An accepting acknowledge that arrives in that cycle is not
+acted on, and the requester gets the switch from the retrain exchange instead, because the peer reports it
+unfinished. The ``retrain_switch.s9`` test lands a retrain on the arrival of a SWITCH request.
+
 A retrain that is not up again within 16,384 cycles of its start fails and takes the link down.
 
 Replay after a NAK

@@ -622,12 +622,19 @@ module kd_train
   );
 
   // MODE SWITCH
+  // A switch is agreed only in a cycle that stays up. The RETRAIN message of a
+  // retrain starting in this cycle already holds the switch state, and the peer
+  // must see the same state.
+  logic up_stay;
+
+  assign up_stay = up && !go_retrain && !go_down;
+
   kd_train_switch #(
       .HOLDOFF_CYCLES(SB_RETRY)
   ) u_switch (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_up            (up),
+      .i_up            (up_stay),
       .i_leader        (leader_eff),
       .i_assign_load   (assign_load),
       .i_retrain       (retrain_r),
@@ -636,7 +643,7 @@ module kd_train
       .i_peer_sw       (peer_sw_r),
       .i_mode_req      (i_mode_req),
       .i_mode_req_wr   (i_mode_req_wr),
-      .i_chan_free     (up && !sb_req_busy && !main_start),
+      .i_chan_free     (up_stay && !sb_req_busy && !main_start),
       .i_sb_busy       (sb_req_busy),
       .o_grant         (sw_grant),
       .o_req_mode      (sw_req_mode),

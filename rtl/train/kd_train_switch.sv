@@ -7,7 +7,7 @@ module kd_train_switch
 ) (
     input  logic         i_clk,
     input  logic         i_rst_n,
-    input  logic         i_up,
+    input  logic         i_up,              // up in this cycle and the next
     input  logic         i_leader,          // wins crossing requests
     // training results
     input  logic         i_assign_load,     // lanes assigned, the link starts
@@ -225,7 +225,7 @@ module kd_train_switch
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_request_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sw_req |-> i_up);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sw_req |-> $past(i_up));
   a_grant_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant |-> !wait_r && !busy_r);
   a_accept_excl :
