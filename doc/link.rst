@@ -293,6 +293,12 @@ one of the two modes with the larger slot space. When that is the old mode, both
 again without a new sideband exchange. When the slot spaces are equal or the new mode has more, the switch
 counts as done.
 
+A switch is agreed only in a cycle in which the adapter stays up, so the switch state that its RETRAIN
+message or acknowledge reports is the one it acts on. A SWITCH request that arrives in the cycle in which a
+retrain or a link-down starts is answered busy. An accepting acknowledge that arrives in that cycle is not
+acted on, and the requester gets the switch from the retrain exchange instead, because the peer reports it
+unfinished. The ``retrain_switch.s9`` test lands a retrain on the arrival of a SWITCH request.
+
 A retrain that is not up again within 16,384 cycles of its start fails and takes the link down.
 
 Replay after a NAK
@@ -340,8 +346,9 @@ three ways:
 A silence of 2,048 cycles means that about seven ALIVE messages in a row were lost, so sideband errors
 alone do not take the link down. The ``lane_train_peer_reset`` test holds one adapter in reset for 6,144
 cycles in each of the up, switch, repair and retrain states (the last after the RETRAIN exchange has
-finished) and measures 2,004 to 2,048 cycles from the reset to the other adapter's drain, with a 12-cycle
-sideband.
+finished) and measures 1,810 to 2,048 cycles from the reset to the other adapter's drain, with a 12-cycle
+sideband. The shortest is the reset in the up state, which lands on the third byte of a sideband message,
+so the message is cut and the silence counts from the one before it.
 
 LL copies at an abort
 ~~~~~~~~~~~~~~~~~~~~~
