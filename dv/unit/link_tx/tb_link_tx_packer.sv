@@ -711,25 +711,44 @@ module tb_link_tx_packer;
     end
   endfunction
 
-  // Shares of the saturated classes in on, against their weights
-  task automatic wrr_case(logic [NC-1:0] on, logic [31:0] weights, int min_b, int max_b, int cycles);
+  function automatic int weight_of(logic [31:0] weights, int c);
+    return (weights[4*c+:4] == 4'd0) ? 1 : int'(weights[4*c+:4]);
+  endfunction
+
+  // Shares of the saturated classes in on, against their weights. A class in bound is held by its
+  // own credit: it is first measured alone, and its share is the smaller of its weight share and
+  // what it reaches alone. The other classes share the rest by weight.
+  task automatic wrr_case(logic [NC-1:0] on, logic [31:0] weights, int min_b, int max_b, int cycles,
+                          logic [NC-1:0] bound = '0);
     real case_eff;
     int case_words[NC];
+    int alone_words[NC];
     int total_w;
+    int free_w;
     int total_words;
+    real bound_share;
     int bad;
     wrr_weights = weights;
+    if (bound != '0) begin
+      traffic(bound, min_b, max_b);
+      repeat (1000) @(posedge clk);
+      measure(cycles, case_eff, alone_words);
+    end
     traffic(on, min_b, max_b);
     repeat (1000) @(posedge clk);
     measure(cycles, case_eff, case_words);
     total_w = 0;
+    free_w = 0;
     total_words = 0;
     for (int c = 0; c < NC; c++) begin
       if (on[c]) begin
-        total_w += (weights[4*c+:4] == 4'd0) ? 1 : int'(weights[4*c+:4]);
+        total_w += weight_of(weights, c);
+        if (!bound[c]) free_w += weight_of(weights, c);
         total_words += case_words[c];
       end
     end
+    bound_share = 0.0;
+    for (int c = 0; c < NC; c++) if (on[c] && bound[c]) bound_share += real'(case_words[c]) / real'(total_words);
     bad = 0;
     for (int c = 0; c < NC; c++) begin
       real share;
@@ -739,8 +758,17 @@ module tb_link_tx_packer;
         continue;
       end
       share = real'(case_words[c]) / real'(total_words);
-      want  = real'((weights[4*c+:4] == 4'd0) ? 1 : int'(weights[4*c+:4])) / real'(total_w);
-      $display("WRR %h classes %b: class %0d share %0.3f target %0.3f", weights, on, c, share, want);
+      if (bound[c]) begin
+        real alone;
+        alone = real'(alone_words[c]) / real'(total_words);
+        want  = real'(weight_of(weights, c)) / real'(total_w);
+        if (alone < want) want = alone;
+        $display("WRR %h classes %b: class %0d share %0.3f target %0.3f (weight share %0.3f, alone %0.3f)",
+                 weights, on, c, share, want, real'(weight_of(weights, c)) / real'(total_w), alone);
+      end else begin
+        want = (1.0 - bound_share) * real'(weight_of(weights, c)) / real'(free_w);
+        $display("WRR %h classes %b: class %0d share %0.3f target %0.3f", weights, on, c, share, want);
+      end
       if (share < want * 0.9 || share > want * 1.1) bad++;
     end
     if (bad != 0) fail($sformatf("WRR shares of %0d classes off by more than 10%% with weights %h", bad, weights));
@@ -794,12 +822,12 @@ module tb_link_tx_packer;
       credit_delay = 20;
       m = '{WIDTH_X16, FEC_P16};
       link_up(m);
-      wrr_case(8'b0000_0011, 32'h0000_00f1, 512, 512, 30000);
+      wrr_case(8'b0000_0011, 32'h0000_00f1, 512, 512, 30000, 8'b0000_0010);
       wrr_case(8'b1000_0001, 32'hf000_0001, 512, 512, 30000);
       wrr_case(8'b1110_0000, 32'h8420_0000, 512, 512, 30000);
       wrr_case(8'b1111_0000, 32'h5432_0000, 512, 512, 30000);
       wrr_case(8'b0101_0101, 32'h0305_0709, 256, 256, 30000);
-      wrr_case('1, 32'h1111_11f1, 512, 512, 40000);
+      wrr_case('1, 32'h1111_11f1, 512, 512, 40000, 8'b0000_0010);
       wrr_weights = 32'h1111_1111;
     end else if (single_channel != 0) begin
       // one stream channel, 1,024-byte packets, 16 parity
