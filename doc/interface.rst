@@ -386,6 +386,20 @@ orders one class against another.
      - stream channels 0 to 3
      - 128 each (8 KiB)
 
+Classes share the bulk words of payload flits by weighted round robin, with the weights of the ``WRR``
+register. A class competes while it has words queued and credit for them. Shares count the data words of
+bulk segments, and follow these rules:
+
+- Classes that compete all the time get shares in proportion to their weights.
+- A class that cannot use its share, because its queue runs empty or its credit runs out, gets what it can
+  use. The rest goes to the other competing classes in proportion to their weights, so the arbitration
+  is work-conserving.
+- A class builds up no claim while it is idle.
+
+For example, with weights 15, 1, 1 and 1 on four competing classes, where the first one's credit holds it
+to 70% of the words, each of the other three gets 10%. Measured over at least 30,000 cycles, every
+class's share lies between 0.9 and 1.1 times the share these rules give it.
+
 Every message starts on a new 64-byte line of the receive buffer, and one credit unit is one line. The
 transmitter holds a credit counter per class, starting at the peer's buffer size at link-up, and takes
 credit when it places words in a flit. A receiver frees a line when the read of the line from its buffer
@@ -721,7 +735,8 @@ exactly once, and a transfer while ``i_rst_n`` is low has no effect.
    * - 0x010
      - WRR
      - RW
-     - weight of class c in bits [4c+3:4c], 0 counts as 1. Reset 0x1111_1111
+     - weight of class c in bits [4c+3:4c], 0 counts as 1, shared as in bulk classes and credits. Reset
+       0x1111_1111
    * - 0x014
      - REPLAY_TIMEOUT
      - RW
