@@ -83,9 +83,6 @@ package kd_ltx_pkg;
     logic                             turn_pass;
     logic [2:0]                       turn;
     logic [2:0]                       turn_new;
-    logic [NUM_CLASSES-1:0]           turn_skip;   // classes passed over by the turn
-    logic                             fill_pass;
-    logic [2:0]                       fill_new;
   } kd_pick_t;
 
   // Beat as planned, before the header and take arithmetic
@@ -121,9 +118,11 @@ package kd_ltx_pkg;
     logic [3:0]                                  head;        // word of the first header in this beat
     logic [NUM_CLASSES-1:0][4:0]                 room;        // words from the first header to the beat end
     logic [NUM_CLASSES-1:0][5:0]                 reach;       // data words after the first header, to the packed end
+    logic [NUM_CLASSES-1:0]                      rotate;      // classes at or after the rotation start
     logic [2:0]                                  turn;
-    logic [2:0]                                  fill_turn;
-    logic [NUM_CLASSES-1:0]                      from_start;  // the fill holder and the classes after it
+    logic [NUM_CLASSES-1:0]                      turn_from;   // classes at or after the turn holder
+    logic [NUM_CLASSES-1:0]                      from_start;  // where the picks of the next beat start
+    logic                                        first_open;  // no segment placed in this flit yet
     logic                                        has_bulk;    // the first bulk beat placed a segment
     logic [NUM_CLASSES-1:0]                      blocked;     // offer settles this cycle
     logic [NUM_CLASSES-1:0][HOLD_W-1:0]          hold;        // cycles until a refresh is current
@@ -143,10 +142,6 @@ package kd_ltx_pkg;
     logic                                        charge_turn_pass;
     logic [2:0]                                  charge_turn;
     logic [2:0]                                  charge_turn_new;  // class that gets the quantum
-    logic [NUM_CLASSES-1:0]                      charge_turn_skip;  // classes that get it too
-    logic [DEFICIT_W-1:0]                        fill_left;   // fill quantum left to the fill holder
-    logic                                        charge_fill_pass;
-    logic [2:0]                                  charge_fill_new;
   } kd_var_t;
 
   // Planned beat as the packer assembles it

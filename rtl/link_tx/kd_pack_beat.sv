@@ -157,8 +157,8 @@ module kd_pack_beat
   end
 
   // PICKS
-  // The second pick is found for every possible first pick; the first one only selects. Both follow
-  // the fill order, which the lead goes ahead of, and the lead's own next message comes last.
+  // The second pick is found for every possible first pick; the first one only selects. The first
+  // pick leads in rotation, so one start serves both, and its own next message comes last.
   logic [NC-1:0] from_start;
   logic [NC-1:0] one1;
   logic have1;
@@ -177,22 +177,15 @@ module kd_pack_beat
   logic [5:0] later2;
   logic capped2;
 
-  // A turn holder with deficit left leads, in the next beat and after its own message end. A turn
-  // passed at a flit start leads before its quantum lands two cycles later.
+  // A turn holder with deficit left keeps the lead, in the next beat and after its own message end
   logic [NC-1:0] turn_holds;
-  logic turn_fresh;
-  logic [NC-1:0] lead1;
-
-  assign turn_fresh = st.pend.turn_pass || st.charge_turn_pass;
 
   for (genvar c = 0; c < NC; c++) begin : g_holds
-    assign turn_holds[c] = (st.turn == 3'(c)) && ($signed(st.deficit[c]) > 0 || turn_fresh);
+    assign turn_holds[c] = (st.turn == 3'(c)) && ($signed(st.deficit[c]) > 0);
   end
 
-  // Space the lead leaves goes to the fill holder and the classes after it
   assign from_start = st.from_start;
-  assign lead1 = elig1 & turn_holds;
-  assign one1 = (lead1 != '0) ? lead1 : pick(elig1, from_start);
+  assign one1 = pick(elig1, from_start);
   assign have1 = (one1 != '0);
 
   always_comb begin
@@ -237,55 +230,33 @@ module kd_pack_beat
   assign same2 = (one2_same != '0);
   assign cls2 = encode(one2);
 
+  // Classes after a one-hot pick, where the next rotation starts
+  function automatic logic [NC-1:0] after(input logic [NC-1:0] one);
+    logic [NC-1:0] result;
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < NC; i++) begin
+      result[i] = seen;
+      seen = seen || one[i];
+    end
+    return result;
+  endfunction
+
   // TURN
-  logic turn_spent;
   logic turn_pass;
   logic [NC-1:0] waiting;
-  logic [NC-1:0] can_lead;
   logic [NC-1:0] turn_after;
   logic [2:0] turn_new;
-  logic [2:0] skip_span;
-  logic [NC-1:0] turn_skip;
 
-  // The turn moves to the next class with words on offer whose deficit one quantum makes positive,
-  // so that an idle class takes no flit of its own. The classes passed over on the way get their
-  // quantum with the new holder. An offer not yet refreshed after a placement counts as words.
+  // The turn moves to the next class with words on offer, so an idle class takes no flit of its own
   for (genvar c = 0; c < NC; c++) begin : g_waiting
-    assign waiting[c] = (offer_words[c] != 6'd0) || (st.hold[c] != '0) || st.blocked[c];
-    assign can_lead[c] = waiting[c] &&
-        ($signed(st.deficit[c]) + $signed({1'b0, weight(i_weights, 3'(c)), QUANTUM_SHIFT'(0)}) > 0);
+    assign waiting[c] = offer_words[c] != 6'd0;
   end
   assign turn_after = ~((NC'(2) << st.turn) - NC'(1));
-  assign turn_new = (can_lead != '0) ? encode(pick(can_lead, turn_after)) :
-      ((waiting != '0) ? encode(pick(waiting, turn_after)) : st.turn + 3'd1);
-  assign skip_span = turn_new - st.turn - 3'd1;
+  assign turn_new = (waiting != '0) ? encode(pick(waiting, turn_after)) : st.turn + 3'd1;
 
-  for (genvar c = 0; c < NC; c++) begin : g_skip
-    assign turn_skip[c] = waiting[c] && (3'(c) - st.turn - 3'd1 < skip_span);
-  end
-
-  // A holder out of credit keeps the turn, so that it gets what its credit allows while the fill
-  // order shares the rest. It passes the turn when its quantum is used or its queue is empty.
-  assign turn_spent = (!waiting[st.turn] && st.credit[st.turn] != '0) ||
-      $signed(st.deficit[st.turn]) <= 0;
-  assign turn_pass = plan_on && i_first_bulk && have1 && turn_spent;
-
-  // FILL TURN
-  // A second round robin with its own quantum orders the classes that fill what the lead leaves, so
-  // that a lead short of credit does not hand its leftover to the class after it. The fill turn skips
-  // the lead and moves on when its holder has no words on offer or has used its quantum.
-  logic fill_pass;
-  logic [NC-1:0] lead_next;
-  logic [NC-1:0] fill_after;
-  logic [NC-1:0] fill_cand;
-  logic [2:0] fill_new;
-
-  assign lead_next = NC'(1) << (turn_spent ? turn_new : st.turn);
-  assign fill_after = ~((NC'(2) << st.fill_turn) - NC'(1));
-  assign fill_cand = waiting & ~lead_next;
-  assign fill_new = encode(pick(fill_cand, fill_after));
-  assign fill_pass = plan_on && i_first_bulk && have1 && (fill_cand != '0) &&
-      (!waiting[st.fill_turn] || $signed(st.fill_left) <= 0 || lead_next[st.fill_turn]);
+  assign turn_pass = plan_on && i_first_bulk && have1 &&
+      (offer_words[st.turn] == 6'd0 || $signed(st.deficit[st.turn]) <= 0);
 
   // NEXT STATE
   kd_var_t nx;
@@ -359,12 +330,15 @@ module kd_pack_beat
     end
     if (i_step) begin
       if (i_first_bulk) nx.has_bulk = have1;
-      if (turn_pass) nx.turn = turn_new;
-      if (fill_pass) begin
-        nx.fill_turn  = fill_new;
-        nx.from_start = ~((NC'(1) << fill_new) - NC'(1));
+      nx.first_open = (i_first_bulk || st.first_open) && !have1;
+      if (have2) nx.rotate = after(one2);
+      else if (have1) nx.rotate = after(one1);
+      if (turn_pass) begin
+        nx.turn = turn_new;
+        nx.turn_from = turn_after;
       end
     end
+    nx.from_start = (nx.first_open || turn_pass || turn_holds != '0) ? nx.turn_from : nx.rotate;
 
     // second segment settles next cycle
     nx.lazy = '0;
@@ -439,7 +413,6 @@ module kd_pack_beat
   // Applies the picks of the previous cycle.
   always_comb begin
     logic [4:0] here2_first;
-    logic signed [DEFICIT_W:0] fill_left;
     o_next = nx;
     o_next.pend.valid = i_step;
     o_next.pend.beat = i_beat;
@@ -461,19 +434,6 @@ module kd_pack_beat
     o_next.charge_turn_pass = st.pend.turn_pass;
     o_next.charge_turn = st.pend.turn;
     o_next.charge_turn_new = st.pend.turn_new;
-    o_next.pend.turn_skip = turn_skip;
-    o_next.charge_turn_skip = st.pend.turn_skip;
-    o_next.pend.fill_pass = fill_pass;
-    o_next.pend.fill_new = fill_new;
-    o_next.charge_fill_pass = st.pend.fill_pass;
-    o_next.charge_fill_new = st.pend.fill_new;
-
-    // fill quantum, a cycle behind the placements like the deficits
-    fill_left = (DEFICIT_W + 1)'($signed(st.fill_left)) - (DEFICIT_W + 1)'(st.charge[st.fill_turn]);
-    if (st.charge_fill_pass)
-      fill_left = (DEFICIT_W + 1)'({weight(i_weights, st.charge_fill_new), QUANTUM_SHIFT'(0)});
-    if (fill_left < (DEFICIT_W + 1)'(DEFICIT_FLOOR)) fill_left = (DEFICIT_W + 1)'(DEFICIT_FLOOR);
-    o_next.fill_left = DEFICIT_W'(fill_left);
     for (int c = 0; c < NC; c++) begin
       o_next.pend.len1[c] = len1[c];
       o_next.pend.here1[c] = here1[c];
@@ -526,10 +486,9 @@ module kd_pack_beat
 
       // deficit round robin, a cycle behind the placements
       deficit = (DEFICIT_W + 1)'($signed(st.deficit[c])) - (DEFICIT_W + 1)'(st.charge[c]);
-      if (st.charge_turn_pass && st.charge_turn == 3'(c) && deficit > 0) deficit = '0;
+      if (st.charge_turn_pass && st.charge_turn == 3'(c) && deficit > 0 && offer_words[c] == 6'd0)
+        deficit = '0;
       if (st.charge_turn_pass && st.charge_turn_new == 3'(c))
-        deficit = deficit + (DEFICIT_W + 1)'({weight(i_weights, 3'(c)), QUANTUM_SHIFT'(0)});
-      if (st.charge_turn_pass && st.charge_turn_skip[c])
         deficit = deficit + (DEFICIT_W + 1)'({weight(i_weights, 3'(c)), QUANTUM_SHIFT'(0)});
       if (deficit < (DEFICIT_W + 1)'(DEFICIT_FLOOR)) deficit = (DEFICIT_W + 1)'(DEFICIT_FLOOR);
       o_next.deficit[c] = DEFICIT_W'(deficit);
