@@ -88,10 +88,7 @@ Transmit path
 1. The bridges write messages into the class queues.
 2. The packer starts a flit in every slot. It decides beat 0 as late as it can, so an LL message that
    arrives one cycle before a beat 0 still makes it. Bulk classes share the rest by weighted round robin,
-   each within its credit, and the packer follows the segment rules of ``interface.rst``. The lead of a
-   flit passes by deficit round robin among the classes with words on offer. What the lead leaves is
-   filled in the order of a second deficit round robin with its own quantum, which skips the lead, so
-   the leftover of a class short of credit is shared by weight.
+   each within its credit, and the packer follows the segment rules of ``interface.rst``.
 3. Payload flits get the next sequence number and are written to the replay buffer beat by beat, with their
    packed end and whether LL rode beat 0.
 4. During a replay the bulk comes from the replay buffer and the header is built new.
