@@ -283,6 +283,14 @@ way. While the link is down we check the outcomes of ``interface.rst``:
   link-down cycle end within 2 cycles plus one per beat or write plus the cycles stalled by ``rready`` or
   ``bready``, no request is taken before they have ended, and ``link_down`` does not fall while one is
   open. ``bridge_axi`` makes the same check at every link-down of its random traffic.
+- ``tb_top`` also follows every request taken at the subordinate port of both adapters, from the port
+  and ``link_down`` alone (from reset until the first flit the link counts as down). A request taken while
+  the link is down must end with SLVERR, a write with one B after its last W beat and a read with
+  ``len+1`` beats and RLAST on the last. After link-up no AR is taken while such a read is open, and no AW
+  while such a write is open, counted from the start of the cycle, so a request taken in the cycle of the
+  last response also fails. A request taken while the link is up that gets SLVERR with no link-down since
+  fails when the peer's memory model injects no errors. The run prints a ``RESULT axi_hold`` line per side
+  with the requests taken while down, the link-ups with some still open, and the longest hold.
 - Every speculative LL copy gets exactly one verdict, checked per receive index at the output pins
   alone. Around a link drop a copy may be aborted (reason 3) instead of getting its normal verdict, a
   copy from a flit cut at the transmit pins is poisoned, and commit stays tied to a clean flit.
