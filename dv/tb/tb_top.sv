@@ -253,6 +253,8 @@ module tb_top;
     env.run_test();
   end
 
+  `include "tb_hold_check.svh"
+
   // COVERAGE
   `include "tb_cover.svh"
 
