@@ -241,9 +241,29 @@ class kd_ll_sb;
     end else if (r.correctable) begin
       n_hidden++;
       exp_hidden.push_back(e);
+      // A lane repaired meanwhile can let the receiver read beat 0 clean, so the message may come
+      // as a speculative copy instead
+      if (e.loose && e.msg != null) exp_spec.push_back(clean_copy(e));
     end else begin
       n_lost_hidden++;
     end
+  endfunction
+
+  function kd_ll_exp clean_copy(kd_ll_exp e);
+    kd_ll_exp c;
+    c         = new();
+    c.rec     = e.rec;
+    c.msg     = e.msg;
+    c.raw_ll  = 1;
+    c.true_ll = 1;
+    c.raw_tag = e.msg.tag;
+    c.raw_len = e.msg.len;
+    for (int k = 0; k < e.msg.len; k++) c.raw_data[k] = e.msg.data[k];
+    c.outcome   = LLV_COMMIT;
+    c.optional  = 1;
+    c.loose     = 1;
+    c.t_created = e.t_created;
+    return c;
   endfunction
 
   function bit desc_ok(bit [31:0] desc);
