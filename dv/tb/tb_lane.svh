@@ -145,6 +145,10 @@ localparam int GAP_NONE = 0;
 localparam int GAP_SWITCH = 1;
 localparam int GAP_RECOVERY = 2;
 
+// sideband message type of the parameter exchange, sent only in a bring-up
+localparam bit [7:0] SB_PARAM = 8'h11;
+localparam int SB_MSG_BYTES = 8;
+
 // LANE MODEL
 // One direction: channel delay, skew, reversal, faults, and the flit-level view of what was sent.
 class kd_lane_model;
@@ -203,6 +207,8 @@ class kd_lane_model;
   int last_payload_seq;
   bit replaying;
   bit after_gap;
+  bit param_sent;  // a bring-up since the last payload flit, so sequence numbers start again
+  int sb_byte;  // byte of the sideband message being sent
   int cut_seq;  // new payload flit cut by an abort, whose content arrives with its resend
 
   // CURRENT FLIT
@@ -453,6 +459,8 @@ class kd_lane_model;
       n_sb_lost++;
       tb_note($sformatf("%s: sideband message of type %02h lost", name, sb_lose_type));
     end
+    if (tx_vif.sb_tx_valid && sb_byte == 0 && tx_vif.sb_tx_data == SB_PARAM) param_sent = 1;
+    sb_byte = tx_vif.sb_tx_valid ? (sb_byte + 1) % SB_MSG_BYTES : 0;
     sb_prev_valid = tx_vif.sb_tx_valid;
   endfunction
 
@@ -525,7 +533,9 @@ class kd_lane_model;
     is_new = 0;
     if (int'(hdr[1:0]) == FT_PAYLOAD) begin
       s = int'(hdr[12:3]);
-      if (expect_new < 0 || (after_gap && s == 0)) begin
+      // A retrain keeps the sequence numbers, and its replay can start at 0 after a wrap. Only a
+      // bring-up, which a retrain skips, starts them again.
+      if (expect_new < 0 || (after_gap && s == 0 && param_sent)) begin
         is_new  = 1;
         cut_seq = -1;
         foreach (in_msg[c]) in_msg[c] = 0;
@@ -552,6 +562,7 @@ class kd_lane_model;
       if (s == cut_seq) cut_seq = -1;
       last_payload_seq = s;
       after_gap = 0;
+      param_sent = 0;
       if (gap_track && last_payload_t != 0 && int'(now - last_payload_t) > max_payload_gap) begin
         max_payload_gap = int'(now - last_payload_t);
         max_gap_at = now;
