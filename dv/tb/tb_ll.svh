@@ -335,6 +335,9 @@ class kd_ll_sb;
       end
 
       if (k < 0) begin
+        // A copy leaves before the last beat of its flit (at x8 before the flit is read whole),
+        // so it waits for the flits still arriving before it counts as a stray
+        if (arriving.size() > 0 && tb_cycle < o.t + 16) break;
         if (!disrupt_mode && !exp_spec[0].optional)
           tb_error($sformatf(
                    "%s: speculative copy tag %0d len %0d index %0d, expected %s",
