@@ -35,6 +35,7 @@ class kd_tests;
       "reset_first_access": reset_first_access();
       "axi_single_beat": axi_single_beat();
       "axi_drain_slow": axi_drain_slow();
+      "down_storm": down_storm();
       "align_lost_fec0": align_lost(0);
       "align_lost_fec16": align_lost(2);
       "align_slip_fec0": align_slip(0, 0, 2);
@@ -1398,4 +1399,5 @@ class kd_tests;
   `include "tb_tests_replay.svh"
   `include "tb_tests_ll.svh"
   `include "tb_tests_drain.svh"
+  `include "tb_tests_storm.svh"
 endclass
