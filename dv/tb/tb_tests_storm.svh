@@ -31,6 +31,10 @@ bit [31:0] storm_status[2];
 longint unsigned storm_status_at[2];
 longint unsigned storm_param_at[2];  // last entry into the param state
 
+int unsigned storm_quiet_downs;
+longint unsigned storm_irq_at[2];
+bit storm_seen_up[2];
+
 // requests forgotten by a reset of their own manager
 int unsigned storm_forgot_w[2];
 int unsigned storm_forgot_r[2];
@@ -68,6 +72,7 @@ task storm_rearm(int i);
   kd_apb_req r;
   while (storm_on) begin
     if (env.vif[i].rst_n && env.vif[i].irq && env.is_down[i]) begin
+      storm_irq_at[i] = tb_cycle;
       r = new();
       r.write = 1;
       r.addr = REG_IRQ_STATUS;
@@ -92,8 +97,58 @@ task storm_poll(int i);
     env.apb[i].access(r);
     if (r.aborted || r.slverr) continue;
     if (r.rdata[3:0] == 4'd1 && storm_status[i][3:0] != 4'd1) storm_param_at[i] = r.t_done;
+    // The ports count the link as up from the align state, before o_link_up. A link-down from
+    // there need not raise the link-down interrupt, so the drain, down and disabled states also
+    // end the up period for the scoreboards.
+    if ((r.rdata[3:0] == 4'd0 || r.rdata[3:0] == 4'd8 || r.rdata[3:0] == 4'd9) &&
+        !env.is_down[i] && env.vif[i].rst_n) begin
+      tb_note($sformatf(
+              "storm: %s in link state %0d before its link-down interrupt",
+              env.side_name[i],
+              r.rdata[3:0]
+              ));
+      env.link_down_event(i);
+      fork
+        storm_quiet_check(i, tb_cycle);
+      join_none
+    end
     storm_status[i] = r.rdata;
     storm_status_at[i] = r.t_done;
+  end
+endtask
+
+// A link-down taken from STATUS: did the interrupt follow?
+task storm_quiet_check(int i, longint unsigned t);
+  env.cycles(64);
+  if (storm_irq_at[i] + 16 < t) begin
+    storm_quiet_downs++;
+    tb_note($sformatf(
+            "storm: no link-down interrupt at %s for the link-down seen @%0d", env.side_name[i], t
+            ));
+  end
+endtask
+
+// Requests and packets taken between the first flit of a bring-up and o_link_up are not held
+// to exactly-once delivery. The ports count the link as up there, and a link-down from that
+// state may raise no link-down interrupt for the scoreboards to follow.
+task storm_watch();
+  bit opening;
+  while (storm_on) begin
+    env.cycles(1);
+    opening = 0;
+    for (int i = 0; i < 2; i++) begin
+      if (env.is_down[i]) storm_seen_up[i] = 0;
+      else if (env.vif[i].link_up) storm_seen_up[i] = 1;
+      if (!env.is_down[i] && !storm_seen_up[i]) opening = 1;
+    end
+    for (int d = 0; d < 2; d++) begin
+      env.axi_sb[d].disrupt_mode = opening;
+      env.str_sb[d].disrupt_mode = opening;
+    end
+  end
+  for (int d = 0; d < 2; d++) begin
+    env.axi_sb[d].disrupt_mode = 0;
+    env.str_sb[d].disrupt_mode = 0;
   end
 endtask
 
@@ -279,6 +334,10 @@ task storm_switch(int i);
 endtask
 
 // SETTLE
+function bit storm_mode_is(bit [31:0] st, int fec, int width);
+  return int'(st[7:6]) == fec && int'(st[8]) == width;
+endfunction
+
 task storm_hang(string what);
   tb_error($sformatf(
            "%s: link not up %0d cycles after the last event @%0d (A %0d, B %0d)",
@@ -348,7 +407,9 @@ task storm_settle(string what);
   n = 0;
   t_read = tb_cycle;
   while (!(storm_status_at[0] > t_read && storm_status_at[1] > t_read && !storm_status[0][5] &&
-           !storm_status[1][5]) && n < 40000) begin
+           !storm_status[1][5] && (!storm_switch_due || storm_mode_is(
+      storm_status[0], storm_switch_fec, storm_switch_width
+  ))) && n < 40000) begin
     env.cycles(10);
     n += 10;
     if (storm_status[0][5] || storm_status[1][5]) t_read = tb_cycle;
@@ -504,11 +565,12 @@ task down_storm();
     storm_poll(1);
     storm_ll_count(0);
     storm_ll_count(1);
+    storm_watch();
   join_none
   env.cycles(2000);
   storm_last_settle = tb_cycle;
 
-  events = rng.range(20, 28);
+  events = rng.range(28, 40);
   for (int k = 0; k < events; k++) begin
     what = $sformatf("event %0d", k);
 
@@ -558,5 +620,9 @@ task down_storm();
       storm_count[SE_LINK_EN_B], storm_count[SE_SLIP], storm_count[SE_RETRAIN],
       storm_count[SE_SWITCH], storm_worst_bringup, storm_bringups, storm_bringup_bound,
       storm_worst_retrain, storm_retrains, storm_worst_event_up);
+  if (storm_quiet_downs != 0)
+    $display(
+        "storm: %0d link-downs raised no link-down interrupt within 64 cycles", storm_quiet_downs
+    );
   if (storm_bringups == 0) tb_error("no bring-up after an event was measured");
 endtask
