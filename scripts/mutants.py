@@ -203,19 +203,22 @@ def is_proof(text):
 
 
 def proof_command(text):
-    match = re.search(r"proved by scripts/mutants\.py (equiv [^()]*?)\s*\(eqy\)", text)
-    return shlex.split(match.group(1)) if match else None
+    match = re.search(r"proved by scripts/mutants\.py ((equiv|prove) [^()]*?)\s*\((eqy|sby)\)", text)
+    if not match or {"equiv": "eqy", "prove": "sby"}[match.group(2)] != match.group(3):
+        return None
+    return shlex.split(match.group(1))
 
 
 def run_proof(row):
-    """Run the eqy proof named in a row's waiver; a proof that does not close fails the row."""
+    """Run the eqy or SymbiYosys proof named in a row's waiver; a proof that does not close fails the row."""
     command = proof_command(row["waiver"])
     if not command:
         return False, "no proof command in the waiver"
+    tool = "eqy" if command[0] == "equiv" else "sby"
     result = subprocess.run([sys.executable, os.path.abspath(__file__)] + command, cwd=ROOT,
                             capture_output=True, text=True)
     if result.returncode != 0:
-        return False, "eqy did not prove it: " + " ".join(command)
+        return False, f"{tool} did not prove it: " + " ".join(command)
     return True, "proved equivalent again: " + " ".join(command)
 
 
@@ -231,13 +234,10 @@ def equiv(args):
     os.makedirs(work)
     with open(os.path.join(ROOT, row["file"])) as handle:
         gold = handle.read().split("\n")
-    hits = [i for i, text in enumerate(gold) if text.strip() == row["old"]]
-    if not hits:
+    gate = mutated_text(row)
+    if gate is None:
         print("line no longer in the file")
         return 1
-    gate = list(gold)
-    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
-    gate[index] = gate[index][: len(gate[index]) - len(gate[index].lstrip())] + row["new"]
     for name, text in (("gold.sv", gold), ("gate.sv", gate)):
         with open(os.path.join(work, name), "w") as handle:
             handle.write("\n".join(text))
@@ -269,6 +269,110 @@ def equiv(args):
     return 0 if proved else 1
 
 
+def mutated_text(row):
+    """The row's file with the row applied, or None when its old text is gone."""
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.read().split("\n")
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not hits:
+        return None
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    lines[index] = lines[index][: len(lines[index]) - len(lines[index].lstrip())] + row["new"]
+    return lines
+
+
+def sby_passed(workdir):
+    """True when an SBY task ended in PASS, and a prove task also by a full proof."""
+    log_path = os.path.join(workdir, "logfile.txt")
+    config_path = os.path.join(workdir, "config.sby")
+    if not os.path.exists(log_path) or not os.path.exists(config_path):
+        return False
+    with open(log_path) as handle:
+        log = handle.read()
+    with open(config_path) as handle:
+        modes = re.findall(r"^mode\s+(\w+)", handle.read(), re.M)
+    if not re.search(r"DONE \(PASS, rc=0\)", log):
+        return False
+    if modes and modes[-1] == "prove":
+        return bool(re.search(r"successful proof by k-induction|\(abc pdr\) returned PASS", log))
+    return True
+
+
+def sby_tasks(path):
+    """Task names of an .sby file, or [""] when it has none."""
+    tasks = []
+    section = ""
+    with open(path) as handle:
+        for line in handle:
+            text = line.split("#", 1)[0].strip()
+            if text.startswith("["):
+                section = text
+            elif section == "[tasks]" and text:
+                tasks += text.split(":", 1)[0].split() if ":" in text else text.split()[:1]
+    return tasks or [""]
+
+
+def prove(args):
+    """Prove a survivor equivalent with SymbiYosys harnesses that compare the module and its mutated copy.
+
+    The copy is the row's file with the row applied and the module renamed to <module>_mutant, written
+    next to the original in a copy of rtl/. Every task of every named .sby file must pass.
+    """
+    row = next((r for r in read_table() if r["id"] == str(args.id)), None)
+    if row is None:
+        print(f"no mutant {args.id} in the table")
+        return 1
+    if not shutil.which("sby"):
+        print("sby not found on PATH")
+        return 1
+    work = os.path.join(ROOT, "build", "mutants", f"sby{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    lines = mutated_text(row)
+    if lines is None:
+        print("line no longer in the file")
+        return 1
+    modules = [i for i, text in enumerate(lines) if re.match(r"module\s+\w+", text)]
+    if len(modules) != 1:
+        print(f"{row['file']} must hold exactly one module")
+        return 1
+    name = re.match(r"module\s+(\w+)", lines[modules[0]]).group(1)
+    lines[modules[0]] = lines[modules[0]].replace(name, name + "_mutant", 1)
+    stem, ext = os.path.splitext(row["file"])
+    with open(os.path.join(work, stem + "_mutant" + ext), "w") as handle:
+        handle.write("\n".join(lines))
+
+    failed = 0
+    for sby in args.sby:
+        folder = os.path.dirname(sby)
+        if not os.path.exists(os.path.join(ROOT, sby)):
+            print(f"{sby}: missing")
+            failed += 1
+            continue
+        if not os.path.exists(os.path.join(work, folder)):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+        base = os.path.splitext(os.path.basename(sby))[0]
+        prefix = os.path.join(work, "sby", base)
+        os.makedirs(os.path.dirname(prefix), exist_ok=True)
+        # Yosys abc can hang under a long TMPDIR; a proof still running at the limit fails
+        try:
+            subprocess.run(["sby", "-f", "-j", str(args.jobs), os.path.basename(sby), "--prefix", prefix],
+                           cwd=os.path.join(work, folder), capture_output=True, text=True,
+                           env=dict(os.environ, TMPDIR="/tmp"), timeout=args.limit)
+        except subprocess.TimeoutExpired:
+            print(f"{sby}: still running after {args.limit} s")
+            failed += 1
+            continue
+        tasks = sby_tasks(os.path.join(ROOT, sby))
+        for task in tasks:
+            ok = sby_passed(f"{prefix}_{task}" if task else prefix)
+            print(f"{sby}: {task or base} {'PASS' if ok else 'FAIL'}")
+            failed += int(not ok)
+    proved = failed == 0
+    print(f"mutant {row['id']}: {'proved equivalent' if proved else 'not proved equivalent'} by sby")
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="cmd", required=True)
@@ -290,8 +394,13 @@ def main():
     p_equiv.add_argument("--files", nargs="*", default=[], help="other sources the module needs, packages first")
     p_equiv.add_argument("--merge", action="store_true", help="flatten and merge identical registers")
     p_equiv.add_argument("--nomatch", nargs="*", default=[], help="nets eqy must not match between the designs")
+    p_prove = sub.add_parser("prove", help="prove a survivor equivalent with SymbiYosys")
+    p_prove.add_argument("id", type=int)
+    p_prove.add_argument("sby", nargs="+", help=".sby files of the proof, each run in a copy of its folder")
+    p_prove.add_argument("--jobs", type=int, default=2, help="SBY tasks run side by side")
+    p_prove.add_argument("--limit", type=int, default=1800, help="seconds before a .sby run fails")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "equiv": equiv}[args.cmd](args)
+    return {"draw": draw, "run": run, "equiv": equiv, "prove": prove}[args.cmd](args)
 
 
 if __name__ == "__main__":
