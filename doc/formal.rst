@@ -416,6 +416,71 @@ newest entry of its ID (``prove_rd``; a bounded run of the second names ``a_orde
 replay start does not restart. The three ``kd_retry`` faults end in a failed induction step (UNKNOWN),
 which fails the run.
 
+Mutant proofs
+-------------
+
+``make mutants`` runs two further SymbiYosys proofs, kept in ``dv/mutants/proofs/``, that show mutant 21
+equivalent at the ``kd_rs_dec`` boundary. ``verification.rst`` describes how the mutant runner writes the
+mutated copy and runs them. Mutant 21 lets a BM stage of ``kd_rs_bm`` load its state whenever the tag in
+its input mux is active, where the design loads it only when the stage takes a codeword with errors.
+
+Both harnesses are miters of two copies driven by the same inputs. Every register of the two copies is
+equal in the first cycle, as in one chip with or without the fault. Reset and every input are free, and
+``i_valid`` may come in back-to-back cycles.
+
+- ``rs_bm_21`` compares ``kd_rs_bm`` with its mutated copy. It proves that ``o_valid`` and ``o_tag`` are
+  always equal, and that ``o_lambda``, ``o_omega``, ``o_len`` and ``o_len_ok`` are equal whenever ``o_valid``
+  is high and the tag is active. Its induction invariants state that each stage holds the same valid,
+  second-cycle and tag registers in both copies, and the same state while it holds an active codeword.
+- ``rs_solve_21`` compares two chains of ``kd_rs_chien`` and ``kd_rs_forney``. They receive the same valid
+  and tag, and the second chain receives other free coefficients, length and ``len_ok`` whenever the input
+  is not valid or its tag is inactive. It proves that the Forney outputs (valid, tag, uncorrectable flag and
+  error list) are always equal. The invariants equate every register of the two chains, except the length
+  and ``len_ok`` of each Chien stage, which are equal only while that stage holds an active tag.
+
+The proofs combine at the decoder as follows. Nothing ahead of the solver depends on its outputs, and the
+outputs go to ``kd_rs_chien`` alone, with the tag activity cleared for flits that the fast path has already
+solved. A codeword that is valid and active at the Chien input is therefore valid and active at the solver
+output, where ``rs_bm_21`` makes the result equal. ``rs_solve_21`` then makes every Forney output equal, and
+the logic after Forney is the same in both decoders. We read this step from ``kd_rs_dec.sv``; it is not
+machine-checked.
+
+The solver does not show two copies of the BM iteration, or of the 64-position Chien evaluation, equal
+under a condition in reasonable time. Each harness therefore assumes that these functions are the same in
+both copies, so that equal operands give equal results. The operands are the stage source and its ``t8``
+bit in ``kd_rs_bm``, and the coefficients and the tag activity in the Chien evaluation. The ``function``
+task of each proof checks that assumption. It holds every register of the two copies equal in every cycle,
+so that every operand value can occur, and asserts equal results. The ``equal`` tasks are k-induction of
+depth 2, and the ``function`` tasks are bounded checks of depth 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - tasks
+     - engine
+     - seconds
+   * - ``rs_bm_21``
+     - ``equal``, ``function``
+     - smtbmc bitwuzla
+     - 432, 99
+   * - ``rs_solve_21``
+     - ``equal``, ``function``
+     - smtbmc bitwuzla
+     - 477, 139
+
+We took these times from ``scripts/mutants.py run --unit kd_rs_dec``, which ran the two tasks of a file
+side by side and the two files one after the other, 15 minutes in all, at a load average of about 12 with
+the mutant copies of the same unit building beside it. Alone on a lighter load, the ``equal`` tasks took
+about 3.5 and 7 minutes. The proofs have no simulation twin, because they compare the design with a
+planted fault.
+
+We checked that each proof can fail. With the mutated line replaced by a stage that loads only on its first
+cycle (``take_prev && src_tag.active``), ``rs_bm_21`` fails its induction on the state of stage 0. With the
+stage function of the mutated copy reduced to one iteration, its ``function`` task fails with a trace. With
+the second chain given other coefficients also for active codewords of the 8-parity mode, ``rs_solve_21``
+fails its induction on the Chien registers. A failed induction ends as UNKNOWN, which fails the row.
+
 Simulation
 ----------
 

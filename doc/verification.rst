@@ -397,17 +397,31 @@ and fails the run, while the testbench's cycle watchdog is a kill. A row whose o
 file is reported as GONE and fails the run, because the row must leave the table and a new row must be
 drawn. The runner also fails when more than two survivors are waived.
 
-A survivor gets a new test, or is proved equivalent with ``scripts/mutants.py equiv`` (eqy on the mutated
-module against the original, Yosys ``sat`` first and SymbiYosys for the rest), or is waived with a reason in
-the table's last column. A waiver text that starts with "equivalent" and names the proof command is a proof,
-not a waiver. ``make mutants`` runs that command again for every such row that survives its test, and the
-row fails when eqy does not prove it.
+A survivor gets a new test, or is proved equivalent, or is waived with a reason in the table's last column.
+There are two kinds of proof:
+
+- ``scripts/mutants.py equiv`` runs eqy on the mutated module against the original, Yosys ``sat`` first and
+  SymbiYosys for the rest.
+- ``scripts/mutants.py prove <id> <sby> ...`` runs SymbiYosys harnesses from ``dv/mutants/proofs/``. The
+  runner writes the mutated copy of the row's file into a copy of ``rtl/`` in ``build/mutants/sby<id>/``,
+  with the module renamed ``<module>_mutant``, so a harness can instantiate the original and the copy side
+  by side. Every task of every named ``.sby`` file must pass, and a prove task must also end in a full
+  proof. These harnesses are not part of ``make formal``, because they need the copy.
+
+A waiver text that starts with "equivalent" and names the proof command, followed by "(eqy)" or "(sby)", is
+a proof, not a waiver. ``make mutants`` runs that command again for every such row that survives its test,
+and the row fails when the proof does not close.
 
 - Mutant 10 (a replication width in ``kd_ll_port``), mutant 16 (one more pass of a loop in
   ``kd_credit_report``), mutant 26 (one more pass of the lane loop in ``kd_lane_err``, for lane 16, whose
   4-bit lane number truncates to 0, adding to a count that does not exist) and mutant 30 (``setup`` in
   ``kd_regs``, which feeds only an assertion) are proved equivalent by eqy. The proof of row 26 takes about
   27 minutes with three eqy jobs, most of it in SymbiYosys on the 18 per-lane count partitions.
+- Mutant 21 (a BM stage of ``kd_rs_bm`` that loads its state whenever the tag in its input mux is
+  active) is proved equivalent at the ``kd_rs_dec`` boundary by two SymbiYosys proofs, described in
+  ``formal.rst``. One shows that the original and the mutated ``kd_rs_bm`` give the same valid and tag, and
+  the same result for every active codeword. The other shows that the Chien and Forney stages give the same
+  verdicts when their input differs only for inactive codewords. Both proofs take about 15 minutes.
 - Mutant 13 (one more pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a
   beat, which the segment rules exclude) is waived.
 - Mutant 3 (in ``kd_rs_enc``) is waived. It changes only parity symbols 8 to 15 in the 8-parity and FEC-off
@@ -421,25 +435,11 @@ We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged des
 left the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now
 names ``formal_retry_timer``, which kills it, and row 31 names ``link_tx_packer``, which kills it since the
 WRR turn moved to the next class with words on offer. The rows of ``kd_train`` and ``kd_flit_packer`` ran
-again after the new checks (27, 28, 14 and 31 killed, 16 proved again). Rows 1, 2, 4 to 9, 11, 12, 14, 17 to
-20, 22 to 25, 27 to 29 and 31 are killed, rows 10, 16, 26 and 30 are proved equivalent, and rows 3 and 13 are
-waived. The lane rows were run again on the current alignment rule of ``kd_lane_err``, with the same
-outcome. The survivor below is named in ``dv/known_failures.list`` as ``mutant_<id>``, so the runner
-reports it without failing CI, and ``known_issues.rst`` lists it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - row
-     - fault
-     - test
-     - state
-   * - 21
-     - ``kd_rs_bm`` loads a stage's state whenever its tag is active, not only when it takes a codeword
-     - ``rs_dec_directed``
-     - probably equivalent at the decoder outputs, because a stage's state is read only in the cycle after
-       it is loaded for an active codeword. Not proved: the mutated state registers differ, so a proof
-       needs the whole ``kd_rs_dec`` with those registers unmatched, and that run did not finish
+again after the new checks (27, 28, 14 and 31 killed, 16 proved again). The lane rows were run again on the
+current alignment rule of ``kd_lane_err``, with the same outcome. The rows of ``kd_rs_dec`` ran again with
+the proof of row 21 (20, 22 and 23 killed, 21 proved). Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25,
+27 to 29 and 31 are killed, rows 10, 16, 21, 26 and 30 are proved equivalent, and rows 3 and 13 are
+waived. No row survives without a proof or a waiver.
 
 Formal proofs
 -------------
