@@ -342,7 +342,9 @@ def prove(args):
     with open(os.path.join(work, stem + "_mutant" + ext), "w") as handle:
         handle.write("\n".join(lines))
 
+    # Every task of every file runs as its own sby process, at most --jobs at once
     failed = 0
+    runs = []
     for sby in args.sby:
         folder = os.path.dirname(sby)
         if not os.path.exists(os.path.join(ROOT, sby)):
@@ -351,22 +353,30 @@ def prove(args):
             continue
         if not os.path.exists(os.path.join(work, folder)):
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+        runs += [(sby, task) for task in sby_tasks(os.path.join(ROOT, sby))]
+
+    def run_task(entry):
+        sby, task = entry
         base = os.path.splitext(os.path.basename(sby))[0]
-        prefix = os.path.join(work, "sby", base)
+        prefix = os.path.join(work, "sby", f"{base}.{task or 'all'}", base)
         os.makedirs(os.path.dirname(prefix), exist_ok=True)
-        # Yosys abc can hang under a long TMPDIR; a proof still running at the limit fails
+        command = ["sby", "-f", "-j", "1", os.path.basename(sby)] + ([task] if task else []) + ["--prefix", prefix]
+        # Yosys abc can hang under a long TMPDIR. A task still running at the limit is stopped with its
+        # solvers and fails.
+        process = subprocess.Popen(command, cwd=os.path.join(work, os.path.dirname(sby)),
+                                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                   env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
         try:
-            subprocess.run(["sby", "-f", "-j", str(args.jobs), os.path.basename(sby), "--prefix", prefix],
-                           cwd=os.path.join(work, folder), capture_output=True, text=True,
-                           env=dict(os.environ, TMPDIR="/tmp"), timeout=args.limit)
+            process.wait(timeout=args.limit)
         except subprocess.TimeoutExpired:
-            print(f"{sby}: still running after {args.limit} s")
-            failed += 1
-            continue
-        tasks = sby_tasks(os.path.join(ROOT, sby))
-        for task in tasks:
-            ok = sby_passed(f"{prefix}_{task}" if task else prefix)
-            print(f"{sby}: {task or base} {'PASS' if ok else 'FAIL'}")
+            os.killpg(process.pid, 9)
+            process.wait()
+            return entry, False, f"still running after {args.limit} s"
+        return entry, sby_passed(f"{prefix}_{task}" if task else prefix), ""
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for (sby, task), ok, note in pool.map(run_task, runs):
+            print(f"{sby}: {task or 'all'} {'PASS' if ok else 'FAIL'} {note}".rstrip())
             failed += int(not ok)
     proved = failed == 0
     print(f"mutant {row['id']}: {'proved equivalent' if proved else 'not proved equivalent'} by sby")
@@ -398,7 +408,7 @@ def main():
     p_prove.add_argument("id", type=int)
     p_prove.add_argument("sby", nargs="+", help=".sby files of the proof, each run in a copy of its folder")
     p_prove.add_argument("--jobs", type=int, default=2, help="SBY tasks run side by side")
-    p_prove.add_argument("--limit", type=int, default=1800, help="seconds before a .sby run fails")
+    p_prove.add_argument("--limit", type=int, default=1800, help="seconds before a task fails")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "equiv": equiv, "prove": prove}[args.cmd](args)
 
