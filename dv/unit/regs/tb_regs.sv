@@ -456,6 +456,8 @@ module tb_regs;
     expect_read(12'h040, 32'd19);
 
     // Saturation: start the counters just below the top
+    // A netlist has no counter registers to force, so its build leaves this step out.
+`ifndef KD_NETSIM
     force u_regs.cnt_r[0] = 32'hFFFF_FFF0;
     force u_regs.lane_cnt_r[4] = 32'hFFFF_FFFE;
     @(negedge clk);
@@ -475,6 +477,7 @@ module tb_regs;
     expect_read(12'h090, 32'hFFFF_FFFF);
     write(12'h040, 32'h0);
     expect_read(12'h040, 32'h0);
+`endif
 
     // RESET IN MID-ACCESS, THEN AN ACCESS RIGHT AFTER
     psel = 1'b1;
