@@ -15,7 +15,7 @@ PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab model formal synth pnr gatesim mutants clean
+.PHONY: all lint test coverage elab model formal synth pnr gatesim gatesim_cells netsim mutants clean
 
 all: lint test elab
 
@@ -51,6 +51,14 @@ pnr:
 # Needs the netlist of make synth UNIT=<module>
 gatesim:
 	bash syn/run_gatesim.sh $(UNIT)
+
+# Writes syn/gatesim_cells.v again and compares every model with the PDK's Verilog model in Icarus
+gatesim_cells:
+	bash syn/gatesim_cells.sh
+
+# Runs unit tests in Verilator with the netlist of UNIT in place of its RTL; synthesizes first if no netlist
+netsim:
+	bash syn/run_netsim.sh $(UNIT) $(TEST) $(SEED) $(BUILD_JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS)

@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Run unit tests with the synthesized netlist of the unit in place of its RTL, under Verilator
+set -euo pipefail
+unit=${1:?unit}
+tests=${2:?test}
+seed=${3:-1}
+build_jobs=${4:-$(nproc)}
+root=$(cd "$(dirname "$0")/.." && pwd)
+netlist=${KD_NETLIST:-$root/build/synth/$unit/results/asap7/$unit/base/1_2_yosys.v}
+work=$root/build/netsim/$unit
+
+# NETLIST
+if [ ! -f "$netlist" ]; then
+  [ -z "${KD_NETLIST:-}" ] || { echo "no netlist $netlist"; exit 1; }
+  bash "$root/syn/run_synth.sh" "$unit"
+  [ -f "$netlist" ] || { echo "synthesis left no netlist $netlist"; exit 1; }
+fi
+
+# FILE LISTS
+# The Verilator builds under $work stay, because the test runner rebuilds only when a listed file changes
+mkdir -p "$work"
+python3 "$root/syn/netsim.py" --root "$root" --unit "$unit" --tests "$tests" --netlist "$netlist" --work "$work"
+
+# BUILD AND RUN
+# No known-failure list applies, so any failing test fails the target
+: > "$work/known_failures.list"
+cd "$root"
+python3 scripts/run_tests.py --test "$tests" --seed "$seed" --jobs 1 --build-jobs "$build_jobs" \
+  --list "$work/tests.list" --known "$work/known_failures.list" --build-root "$work"
