@@ -56,9 +56,9 @@ gatesim:
 gatesim_cells:
 	bash syn/gatesim_cells.sh
 
-# Runs unit tests in Verilator with the netlist of UNIT in place of its RTL; synthesizes first if no netlist
+# Runs tests in Verilator with the netlist of UNIT in place of its RTL, synthesizing UNIT first if needed
 netsim:
-	bash syn/run_netsim.sh $(UNIT) $(TEST) $(SEED) $(BUILD_JOBS)
+	bash syn/run_netsim.sh $(UNIT) $(TEST) $(SEED) $(BUILD_JOBS) $(PHY_DLY)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS)

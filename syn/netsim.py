@@ -32,6 +32,7 @@ def main():
     parser.add_argument("--tests", required=True, help="comma-separated names from dv/tests.list")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--work", required=True)
+    parser.add_argument("--out", required=True, help="test list to write")
     args = parser.parse_args()
 
     with open(args.netlist) as handle:
@@ -83,7 +84,7 @@ def main():
             lists[flist] = target
             print("netsim: %s builds with the netlist in place of %s" % (fields[1], " ".join(replaced)))
         out.append(" ".join([name, fields[1], lists[flist]] + [shlex.quote(f) for f in fields[3:]]))
-    with open(os.path.join(args.work, "tests.list"), "w") as handle:
+    with open(args.out, "w") as handle:
         handle.write("\n".join(out) + "\n")
 
 

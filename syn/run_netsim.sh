@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Run unit tests with the synthesized netlist of the unit in place of its RTL, under Verilator
+# Run tests in Verilator with the synthesized netlist of one unit in place of its RTL
 set -euo pipefail
 unit=${1:?unit}
 tests=${2:?test}
 seed=${3:-1}
 build_jobs=${4:-$(nproc)}
+phy_dly=${5:-8}
 root=$(cd "$(dirname "$0")/.." && pwd)
 netlist=${KD_NETLIST:-$root/build/synth/$unit/results/asap7/$unit/base/1_2_yosys.v}
 work=$root/build/netsim/$unit
@@ -19,11 +20,13 @@ fi
 # FILE LISTS
 # The Verilator builds under $work stay, because the test runner rebuilds only when a listed file changes
 mkdir -p "$work"
-python3 "$root/syn/netsim.py" --root "$root" --unit "$unit" --tests "$tests" --netlist "$netlist" --work "$work"
+list=$work/tests_${tests//,/_}.list
+python3 "$root/syn/netsim.py" --root "$root" --unit "$unit" --tests "$tests" --netlist "$netlist" --work "$work" \
+  --out "$list"
 
 # BUILD AND RUN
 # No known-failure list applies, so any failing test fails the target
 : > "$work/known_failures.list"
 cd "$root"
-python3 scripts/run_tests.py --test "$tests" --seed "$seed" --jobs 1 --build-jobs "$build_jobs" \
-  --list "$work/tests.list" --known "$work/known_failures.list" --build-root "$work"
+python3 scripts/run_tests.py --test "$tests" --seed "$seed" --phy-dly "$phy_dly" --jobs 1 --build-jobs "$build_jobs" \
+  --list "$list" --known "$work/known_failures.list" --build-root "$work"
