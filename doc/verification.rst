@@ -447,6 +447,77 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs described in ``formal.rst`` in CI; each property also runs as
 concurrent SVA in a Verilator test (``formal_*`` in ``dv/tests.list``).
 
+Tests on a netlist
+------------------
+
+``make netsim UNIT=<module> TEST=<test>[,<test>] SEED=n`` runs tests of ``dv/tests.list`` under Verilator
+with the netlist of ``make synth UNIT=<module>`` in place of the unit's RTL. It synthesizes the unit first
+when that netlist is missing, and ``KD_NETLIST`` points it at another netlist. It runs outside CI, because
+synthesis alone takes minutes for a small unit and much longer for the decoder or the whole design.
+
+The build of each test starts from the test's own file list. ``syn/netsim.py`` takes out every RTL file
+that defines a module of the netlist, adds the netlist, the cell models and the macro models of
+``syn/gatesim_macros.v``, and defines ``KD_NETSIM``. It fails when the unit's own file is not in the list, so
+a test that does not contain the unit cannot pass as a netlist run. The test then runs as in ``make test``,
+with the same flags and pass rule, from random initial state, and with no known-failure list. A failing
+test, a failed build, a missing netlist or a missing model fails the target.
+
+The run has no delays. It checks the mapped logic, the macros and reset, not timing.
+
+Cell models
+~~~~~~~~~~~
+
+``syn/gatesim_cells.v`` holds a model of each ASAP7 RVT standard cell that synthesis can use. It is generated
+by ``syn/gatesim_cells.py`` from the cell functions in the Liberty files of the flow, and is committed with
+its generator. Flip-flops become ``always_ff`` processes, latches and the state table of the clock gates
+become ``always_latch``, and every output is an ``assign`` of its function. The flip-flop models of the PDK
+reach their state only through the delayed signals of ``$setuphold``, which Verilator ignores, so they cannot
+be used.
+
+``make gatesim_cells`` writes the file again and compares each model with the PDK's own Verilog model in
+Icarus: every input combination of a combinational cell, and 4,000 steps of a sequential cell in which one
+input changes per step, so that a clock edge never meets a data change. All 201 models match.
+``DFFASRHQNx1`` (asynchronous clear and preset) has no model. One edge-triggered process cannot see one of
+its two controls released while the other is still asserted, and the check showed that case failing. A
+netlist that uses the cell fails to build. Our netlists use synchronous reset and contain none.
+
+What a netlist run leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The assertions of the unit's RTL are not in the netlist, so only the testbench's own checks run on it.
+- A testbench that reaches into the unit by hierarchical name cannot build on a netlist. ``tb_regs`` forces
+  ``cnt_r`` and ``lane_cnt_r`` to start two counters just below saturation. That step is left out under
+  ``KD_NETSIM``, so the netlist run does not check that ``CNT_CORRECTED`` and ``CNT_LANE_ERR[4]`` saturate at
+  all ones. Every other step of ``regs_apb`` runs.
+- ``tb_top`` reaches into ``u_link_tx``, ``u_link_rx``, ``u_rs_dec`` and wires of ``kd_adapter`` by name.
+  Those names are gone from the netlist of the whole design, so each reference would need a ``KD_NETSIM``
+  switch first. We have not tried that build, and no top-level test has run on the whole netlist. ``tb_top``
+  builds with the netlist of a unit it does not reach into. ``make netsim UNIT=kd_tx_fec TEST=e2e_basic`` puts the
+  ``kd_tx_fec`` netlist into both adapters, and its build takes about 22 minutes with two C++ jobs.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (cells)
+     - test
+     - seeds
+     - result
+   * - ``kd_regs`` (6,333)
+     - ``regs_apb``
+     - 1, 2, 3
+     - pass
+   * - ``kd_tx_fec`` (39,828)
+     - ``fec_tx``
+     - 1, 2, 3
+     - pass
+   * - ``kd_tx_fec`` (39,828) in both adapters of ``tb_top``
+     - ``e2e_basic``
+     - 1
+     - pass
+
 Continuous integration
 ----------------------
 
