@@ -464,6 +464,10 @@ test, a failed build, a missing netlist or a missing model fails the target.
 
 The run has no delays. It checks the mapped logic, the macros and reset, not timing.
 
+To see that a run reads the netlist, we changed one ``XOR2x2`` cell of the ``CNT_CORRECTED`` counter into
+``XNOR2x2`` in a copy of the ``kd_regs`` netlist, as a deliberate test bug, and passed the copy with
+``KD_NETLIST``. ``regs_apb`` failed on it with two wrong reads of ``CNT_CORRECTED`` (bit 24 set).
+
 Cell models
 ~~~~~~~~~~~
 
@@ -515,7 +519,7 @@ Results
      - pass
    * - ``kd_tx_fec`` (39,828) in both adapters of ``tb_top``
      - ``e2e_basic``
-     - 1
+     - 1, 2, 3
      - pass
 
 Continuous integration
