@@ -521,6 +521,14 @@ Results
      - ``e2e_basic``
      - 1, 2, 3
      - pass
+   * - ``kd_tx_fec`` in both adapters
+     - ``fec16_storm.req``
+     - 3, ``PHY_DLY=32``
+     - pass, verdicts within 10 and 24 cycles, as on the RTL
+   * - ``kd_tx_fec`` in both adapters
+     - ``mode_walk.req``
+     - 5
+     - pass, longest switch gap 48 cycles, as on the RTL
 
 Continuous integration
 ----------------------
