@@ -524,11 +524,11 @@ Results
    * - ``kd_tx_fec`` in both adapters
      - ``fec16_storm.req``
      - 3, ``PHY_DLY=32``
-     - pass, verdicts within 10 and 24 cycles, as on the RTL
+     - pass, verdicts within 10 and 24 cycles, the figures the README gives for the RTL
    * - ``kd_tx_fec`` in both adapters
      - ``mode_walk.req``
      - 5
-     - pass, longest switch gap 48 cycles, as on the RTL
+     - pass, longest switch gap 48 cycles, the figure the README gives for the RTL
 
 Continuous integration
 ----------------------
