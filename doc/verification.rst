@@ -462,7 +462,9 @@ a test that does not contain the unit cannot pass as a netlist run. The test the
 with the same flags and pass rule, from random initial state, and with no known-failure list. A failing
 test, a failed build, a missing netlist or a missing model fails the target.
 
-The run has no delays. It checks the mapped logic, the macros and reset, not timing.
+The run has no delays. It checks the mapped logic, the macros and reset, not timing. The Verilator build
+is slow on a netlist. With two or three C++ jobs on a loaded machine it took 11 minutes for ``kd_tx_fec``,
+34 minutes for ``kd_rs_dec`` and 5 to 22 minutes for ``tb_top`` with one unit's netlist.
 
 To see that a run reads the netlist, we changed one ``XOR2x2`` cell of the ``CNT_CORRECTED`` counter into
 ``XNOR2x2`` in a copy of the ``kd_regs`` netlist, as a deliberate test bug, and passed the copy with
@@ -497,7 +499,7 @@ What a netlist run leaves out
   Those names are gone from the netlist of the whole design, so each reference would need a ``KD_NETSIM``
   switch first. We have not tried that build, and no top-level test has run on the whole netlist. ``tb_top``
   builds with the netlist of a unit it does not reach into. ``make netsim UNIT=kd_tx_fec TEST=e2e_basic`` puts the
-  ``kd_tx_fec`` netlist into both adapters, and its build takes about 22 minutes with two C++ jobs.
+  ``kd_tx_fec`` netlist into both adapters.
 
 Results
 ~~~~~~~
@@ -517,6 +519,10 @@ Results
      - ``fec_tx``
      - 1, 2, 3
      - pass
+   * - ``kd_rs_dec`` (208,160, 14 register files)
+     - ``rs_dec_rand``
+     - 1
+     - pass, 1,978 flits, worst status latency 5 cycles on the fast path and 19 on the slow path
    * - ``kd_tx_fec`` (39,828) in both adapters of ``tb_top``
      - ``e2e_basic``
      - 1, 2, 3
@@ -529,6 +535,10 @@ Results
      - ``mode_walk.req``
      - 5
      - pass, longest switch gap 48 cycles, the figure the README gives for the RTL
+   * - ``kd_regs`` in both adapters
+     - ``e2e_basic``, ``mode_walk.req``
+     - 1, 5
+     - pass, longest switch gap 48 cycles
 
 Continuous integration
 ----------------------
