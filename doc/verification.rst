@@ -452,7 +452,7 @@ Tests on a netlist
 
 ``make netsim UNIT=<module> TEST=<test>[,<test>] SEED=n`` runs tests of ``dv/tests.list`` under Verilator
 with the netlist of ``make synth UNIT=<module>`` in place of the unit's RTL. It synthesizes the unit first
-when that netlist is missing, and ``KD_NETLIST`` points it at another netlist. It runs outside CI, because
+when that netlist is missing, and the environment variable ``KD_NETLIST`` points it at another netlist. It runs outside CI, because
 synthesis alone takes minutes for a small unit and much longer for the decoder or the whole design.
 
 The build of each test starts from the test's own file list. ``syn/netsim.py`` takes out every RTL file
@@ -497,9 +497,9 @@ What a netlist run leaves out
   all ones. Every other step of ``regs_apb`` runs.
 - ``tb_top`` reaches into ``u_link_tx``, ``u_link_rx``, ``u_rs_dec`` and wires of ``kd_adapter`` by name.
   Those names are gone from the netlist of the whole design, so each reference would need a ``KD_NETSIM``
-  switch first. We have not tried that build, and no top-level test has run on the whole netlist. ``tb_top``
-  builds with the netlist of a unit it does not reach into. ``make netsim UNIT=kd_tx_fec TEST=e2e_basic`` puts the
-  ``kd_tx_fec`` netlist into both adapters.
+  switch first. We have not tried that build, and no top-level test has run on the whole netlist.
+  ``tb_top`` builds with the netlist of a unit it does not reach into, and ``make netsim UNIT=kd_tx_fec
+  TEST=e2e_basic`` puts the ``kd_tx_fec`` netlist into both adapters.
 
 Results
 ~~~~~~~
