@@ -58,7 +58,7 @@ gatesim_cells:
 
 # Runs tests in Verilator with the netlist of UNIT in place of its RTL, synthesizing UNIT first if needed
 netsim:
-	bash syn/run_netsim.sh $(UNIT) $(TEST) $(SEED) $(BUILD_JOBS) $(PHY_DLY)
+	bash syn/run_netsim.sh "$(UNIT)" "$(TEST)" "$(SEED)" "$(BUILD_JOBS)" "$(PHY_DLY)"
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS)

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Run tests in Verilator with the synthesized netlist of one unit in place of its RTL
 set -euo pipefail
-unit=${1:?unit}
-tests=${2:?test}
+unit=${1:?no unit given (UNIT=<module>)}
+tests=${2:?no test given (TEST=<test>)}
 seed=${3:-1}
 build_jobs=${4:-$(nproc)}
 phy_dly=${5:-8}
