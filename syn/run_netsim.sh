@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Run tests in Verilator with the synthesized netlist of one unit in place of its RTL
+set -euo pipefail
+unit=${1:?no unit given (UNIT=<module>)}
+tests=${2:?no test given (TEST=<test>)}
+seed=${3:-1}
+build_jobs=${4:-$(nproc)}
+phy_dly=${5:-8}
+root=$(cd "$(dirname "$0")/.." && pwd)
+netlist=${KD_NETLIST:-$root/build/synth/$unit/results/asap7/$unit/base/1_2_yosys.v}
+work=$root/build/netsim/$unit
+
+# NETLIST
+if [ ! -f "$netlist" ]; then
+  [ -z "${KD_NETLIST:-}" ] || { echo "no netlist $netlist"; exit 1; }
+  bash "$root/syn/run_synth.sh" "$unit"
+  [ -f "$netlist" ] || { echo "synthesis left no netlist $netlist"; exit 1; }
+fi
+
+# FILE LISTS
+# The Verilator builds under $work stay, because the test runner rebuilds only when a listed file changes
+mkdir -p "$work"
+list=$work/tests_${tests//,/_}.list
+python3 "$root/syn/netsim.py" --root "$root" --unit "$unit" --tests "$tests" --netlist "$netlist" --work "$work" \
+  --out "$list"
+
+# BUILD AND RUN
+# No known-failure list applies, so any failing test fails the target
+: > "$work/known_failures.list"
+cd "$root"
+python3 scripts/run_tests.py --test "$tests" --seed "$seed" --phy-dly "$phy_dly" --jobs 1 --build-jobs "$build_jobs" \
+  --list "$list" --known "$work/known_failures.list" --build-root "$work"
