@@ -52,7 +52,7 @@ pnr:
 gatesim:
 	bash syn/run_gatesim.sh $(UNIT)
 
-# Writes syn/gatesim_cells.v again and compares every model with the PDK's Verilog model in Icarus
+# Writes build/cells/gatesim_cells.v and compares every model with the PDK's Verilog model in Icarus
 gatesim_cells:
 	bash syn/gatesim_cells.sh
 

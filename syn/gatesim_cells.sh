@@ -13,7 +13,8 @@ mkdir -p "$work"
 libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' | tr ' ' '\n' | grep '/asap7sc7p5t_' || true)
 [ -n "$libs" ] || { echo "no standard-cell Liberty files"; exit 1; }
 # shellcheck disable=SC2086
-python3 "$root/syn/gatesim_cells.py" --out "$root/syn/gatesim_cells.v" --check "$work" $libs
+mkdir -p "$root/build/cells"
+python3 "$root/syn/gatesim_cells.py" --out "$root/build/cells/gatesim_cells.v" --check "$work" $libs
 
 # CHECK AGAINST THE PDK MODELS
 iverilog -g2012 -o "$work/check.vvp" -s kd_cells_check "$work/check_tb.v" "$work/models.v" "$cells"/*RVT*.v \

@@ -8,7 +8,7 @@ import sys
 
 RTL_MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
 NETLIST_MODULE = re.compile(r"^module\s+\\?(\S+?)\s*\(", re.M)
-CELL_MODELS = "syn/gatesim_cells.v"
+CELL_MODELS = "build/cells/gatesim_cells.v"
 MACRO_MODELS = "syn/gatesim_macros.v"
 
 

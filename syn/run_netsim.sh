@@ -17,6 +17,10 @@ if [ ! -f "$netlist" ]; then
   [ -f "$netlist" ] || { echo "synthesis left no netlist $netlist"; exit 1; }
 fi
 
+# CELL MODELS
+# Generated from the PDK's Liberty files at build time and never committed
+[ -f "$root/build/cells/gatesim_cells.v" ] || bash "$root/syn/gatesim_cells.sh"
+
 # FILE LISTS
 # The Verilator builds under $work stay, because the test runner rebuilds only when a listed file changes
 mkdir -p "$work"
