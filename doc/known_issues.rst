@@ -30,29 +30,33 @@ Failing tests and missed targets
        1, wait for the slot decision up to 7, decision to the pins 5, high half of beat 0 1, receive lanes 3,
        LL tap 1. The first output beat needs bytes 24 to 31 of the message, which come in the high half of
        beat 0. Reaching 14 needs an LL position in beat 2 of the x8 flit, a change of the flit format.
-   * - ``replay_goodput.s7``
-     - 94.80% against 95% on seed 7 (seed 1 gives 95.08%, seed 8 95.02%). A replay costs about 37 flit
-       slots at ``PHY_DLY=32``, so one uncorrectable flit per 1,000 costs about 3.7%. The figure is the
-       ratio of two windows of four random channels, and stretches of one channel run at the one-channel
-       rate of ``stream_goodput``, so the error-free window moves between seeds. Seed 1 fell from 97.08% to
-       95.08% with the packer changes (credit used a cycle sooner, 96.40% alone, and the WRR turn); which
-       part of the two windows moved has not been measured.
-   * - ``axi_single_beat``
-     - In the merged design the window counts 3,650 single-beat writes offered and taken and 3,649 W beats
-       taken (0.9997 against 1.00), so once a W beat was taken a cycle after its AW. Reads stay at 1.00. The
-       test passed on the bridge branch before the packer changes were merged. The cycle has not been found.
+   * - ``replay_goodput.s7``, ``replay_goodput.nak.s7``
+     - 94.80% against 95% on seed 7 (seed 1 gives 95.08%, seed 8 95.02%). Every replay resends 37 flits,
+       because the round trip at ``PHY_DLY=32`` is 148 cycles: 64 in the channels, 40 in B and 44 in A. From
+       the first uncorrectable flit on, the in-order output of the receive decoder stays 23 cycles behind
+       the last beat instead of 10, because at x16 flits arrive exactly as fast as the decoder can give them
+       out. Acks, NAKs and credits wait behind it, which adds 13 cycles to every replay and to the credit
+       loop. Seed 1 fell from 97.08% to 95.08% with the packer changes because its error-free window
+       improved (idle flits 154 to 2 in 5,000 slots), not because the window with errors got worse. A header
+       path released in flit order at verdict time, beside the beats, would remove the lag.
    * - ``link_tx_wrr_ratio``
-     - The WRR turn now moves to the next class with words on offer, and the turn holder keeps the lead
-       while its deficit lasts, so shares match the weights within 1% when every class can use its share.
-       The test still gives weight 15 to class 1, whose 32 receive lines hold it to about 72% of the slots
-       in the unit test's credit loop, and then the class after it takes most of the leftover (weights
-       ``0x111111f1``: class 2 gets 0.113 against 0.045). The specification gives no rule for sharing the
-       slots a credit-bound class leaves.
-   * - ``mutant_21``
-     - Survives ``rs_dec_directed`` and is probably equivalent: a stage's state is read only in the cycle
-       after it is loaded for an active codeword. The eqy run on the whole ``kd_rs_dec`` with those
-       registers unmatched stopped at its 40-minute limit after 3,202 of 18,876 partitions. The two waivers
-       of the table are taken by rows 3 and 13.
+     - The WRR share rule of ``interface.rst`` is not met when a class cannot use its share. With weights
+       ``0x000000f1``, class 1 gets no words for 30,000 cycles beside a saturated class 0 once it has run
+       alone, and recovers only when class 0 goes quiet, so the arbiter can starve a class for that long.
+       With ``0x111111f1`` class 1 gets 0.556 of the slots against 0.682 and class 2 gets 0.093 against
+       0.063. A second round robin for the slots the lead leaves, with the turn held while the lead waits
+       for credit, met the rule (class 1 at 0.63, the others at their share), but it lowered
+       ``stream_goodput`` with four channels from 97.96% to 97.63% and ``replay_goodput.s8`` from 95.02% to
+       94.94%, so it was not taken.
+   * - ``down_storm.s8``
+     - The assertion ``a_crc_after_status`` of ``kd_lane_err`` fails on A after a lane slip in the first
+       flits after a bring-up: the CRC result of a flit no longer comes 3 cycles after its decoder status
+       (``link.rst``, flit alignment). The other seeds of ``down_storm`` pass at both delays.
+   * - ``kd_link_tx`` synthesized alone
+     - -55.3 ps at the slow corner (``make synth UNIT=kd_link_tx``). The failing paths start at the
+       ``i_abort`` input with the unit's input delay of 624.9 ps and run through the slot decision of the
+       packer into the class queues. Inside the unit the packer has +253.7 ps, and in the whole design
+       the same logic meets timing (+231.8 ps), where ``i_abort`` comes from a register of ``kd_train``.
    * - Layout
      - Only ``kd_regs`` has passed ``make pnr``, with an older hold margin. ``kd_tx_fec`` is a miss after two
        attempts: it reaches global routing with +12.0 ps of estimated setup slack, and detailed routing has
@@ -73,10 +77,12 @@ Features not yet built
 
    * - item
      - reason
-   * - Tests on a netlist
-     - ``make gatesim`` checks reset from X on a netlist in Icarus, including the whole design. No test has
-       run on a netlist, because the testbenches need Verilator, which ignores the specify blocks through
-       which the ASAP7 flip-flop models are clocked. Flip-flop models of our own would be needed.
+   * - Tests on the whole netlist
+     - ``make netsim`` runs unit and top-level tests in Verilator with the netlist of one unit in place of
+       its RTL (``kd_regs``, ``kd_tx_fec`` and ``kd_rs_dec``, the first two also inside ``tb_top``). No
+       test has run on the netlist of the whole design, because ``tb_top`` reaches into ``kd_adapter`` by
+       hierarchical name. On a netlist the unit's RTL assertions are absent, and ``regs_apb`` leaves out
+       its counter saturation step. ``DFFASRHQNx1`` has no cell model.
    * - Exact cycles of three model cases
      - ``retry_ack_passes_pointer``, ``retry_ack_during_replay_read`` and ``mode_switch_request_cycle`` need
        one exact transmitter cycle that the ports cannot aim at, so those tests sweep the timing instead.
@@ -99,16 +105,43 @@ Weaknesses found by reasoning or probes
      - With FEC off a lost flit alignment is found after 256 flits in a row that fail their CRC, 1,068
        cycles at x16 and 2,092 at x8 (``link.rst``). A shorter run would retrain under the long error bursts
        that ``lost_ack_timeout`` and ``dr6_lost_credit`` inject, which those tests forbid.
-   * - LL copies after a whole-flit slip
-     - A slip of every lane by a whole number of flit slots keeps the flit boundary. When it falls between
-       two flits the receiver reads the flit before it twice whole, and the LL message in it commits twice.
-       No test covers it, and the lane model would read every later flit as misread.
-   * - Stale LL copy after a quick link-up
-     - A copy pending at a link-down gets its aborted verdict in the next cycle in which the receive path is
-       idle. If the link is up again before that and flits keep coming, the receive path is not idle until
-       the next link-down, and an index that wraps onto the copy trips ``a_index_free``. Only a receiver
-       fault leads there, because training takes longer than the drain. A fix needs a drain marker per flit
-       in ``kd_ll_join``. In every top-level run each pending copy got its verdict from the receiver.
+   * - LL in idle flits after a whole-flit slip
+     - A payload flit read twice whole is a repeat: its second LL copy is aborted and its final copy
+       dropped (``link_rx_repeat``). An idle flit has no sequence number, so an LL message in an idle flit
+       read twice still commits twice. A fix needs a number in idle flits, a change of the flit format. The
+       lane model pairs each received slot with the flit sent in it, so no top-level test makes a
+       whole-slot slip.
+   * - LL lost in replays
+     - A fresh LL message in a replayed payload flit is aborted when the first flit with its sequence
+       number delivered an LL message, because the receiver cannot tell it from a flit read twice. On seed
+       1, ``ll_in_replayed_flit`` aborts 154 of 937 and 155 of 947 messages this way,
+       ``retrain_replay_ll`` 68 of 3,321 and 91 of 3,280, and ``align_slip_fec0`` 129 in the direction
+       whose acks were lost. Sending waiting LL messages in inserted idle flits instead of replayed payload
+       flits would avoid the loss.
+   * - Verdict latency under status bursts
+     - With another random stream, ``link_rx_random`` gave a verdict 7 cycles after its status (the unit
+       test allows 6) when back-to-back statuses from the decoder model queued a two-pass CRC term in
+       ``kd_crc_fix``. Whether the decoder can give that pattern has not been checked.
+   * - Flit 0 boundary
+     - The receiver opens flit 0 in the first cycle in which one half of the active lanes carries no end
+       word. A data word of flit 0 that passes for an end word in both halves at once still delays the
+       boundary by a cycle, and with FEC off the receiver then reads 256 failing flits before it retrains.
+   * - Two messages per class per flit
+     - The planner offers a class only the message in progress and the next one, so a class sends at most
+       two short messages per flit. In ``axi_single_beat`` the class 0 queue is never empty in the
+       6,000-cycle window, the link carries 0.304 single-beat writes per cycle each way, and a burst of 32
+       writes from idle leaves at two, two, then no message per flit, with ``awready`` low while the queue
+       is full. The interface rate holds because it asks for the link to take the request lines.
+   * - Decoder lag after a slow flit
+     - The in-order output of the receive path keeps the slow-path latency for good after one flit that
+       takes the slow path at x16 (see ``replay_goodput.s7``).
+   * - Link-down from the align state
+     - A link-down while the transmitter sends flits but before ``o_link_up`` rises sets no link-down bit
+       in ``IRQ_STATUS``, and the specification does not say whether it should. ``down_storm`` takes such
+       link-downs from ``STATUS`` and does not hold traffic taken in that window to exactly-once delivery.
+   * - Bring-up bound
+     - The specification states no bound for a bring-up. ``down_storm`` holds each one to 512 cycles plus
+       the sideband delay plus 64 plus the retrain limit of 16,384, and saw at most 3,607 cycles.
    * - AXI drain holds the link
      - The next bring-up waits for the AXI drain of the last link-down, so a local manager that holds
        ``RREADY`` or ``BREADY`` low, or never sends the W beats of an accepted write, keeps the link down.
@@ -127,5 +160,7 @@ Weaknesses found by reasoning or probes
      - ``kd_flit_packer`` is about 94,000 cells and ``kd_axi_bridge`` 79,652, of which the read and write
        outstanding tables are 13,069 and 12,496 (per-ID lists of 64 IDs with their selects).
    * - Mutant proofs in CI
-     - ``make mutants`` proves each equivalent row again with eqy. Row 26 takes about 5 minutes with six eqy
-       jobs on an idle machine.
+     - ``make mutants`` proves each equivalent row again with eqy or SymbiYosys. Row 26 takes about 5
+       minutes with six eqy jobs on an idle machine, and the two proofs of row 21 about 7 minutes with two
+       tasks at a time. The proof of row 21 joins its two parts by an argument read from ``kd_rs_dec``, not
+       by a machine-checked step (``formal.rst``).
