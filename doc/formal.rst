@@ -463,17 +463,17 @@ depth 2, and the ``function`` tasks are bounded checks of depth 2.
    * - ``rs_bm_21``
      - ``equal``, ``function``
      - smtbmc bitwuzla
-     - 432, 99
+     - 178, 27
    * - ``rs_solve_21``
      - ``equal``, ``function``
      - smtbmc bitwuzla
-     - 477, 139
+     - 391, 77
 
-We took these times from ``scripts/mutants.py run --unit kd_rs_dec``, which ran the two tasks of a file
-side by side and the two files one after the other, 15 minutes in all, at a load average of about 12 with
-the mutant copies of the same unit building beside it. Alone on a lighter load, the ``equal`` tasks took
-about 3.5 and 7 minutes. The proofs have no simulation twin, because they compare the design with a
-planted fault.
+We took these times from ``scripts/mutants.py run --unit kd_rs_dec``, which runs the four tasks as separate
+``sby`` processes, two at a time, so the proof took about 7 minutes in all, at a load average of about 8 from
+other jobs. In an earlier run of the same harnesses, with the tasks of one file side by side and the mutant
+copies of the unit building beside them, the ``equal`` tasks took 432 and 477 seconds. The proofs have no
+simulation twin, because they compare the design with a planted fault.
 
 We checked that each proof can fail. With the mutated line replaced by a stage that loads only on its first
 cycle (``take_prev && src_tag.active``), ``rs_bm_21`` fails its induction on the state of stage 0. With the

@@ -405,8 +405,9 @@ There are two kinds of proof:
 - ``scripts/mutants.py prove <id> <sby> ...`` runs SymbiYosys harnesses from ``dv/mutants/proofs/``. The
   runner writes the mutated copy of the row's file into a copy of ``rtl/`` in ``build/mutants/sby<id>/``,
   with the module renamed ``<module>_mutant``, so a harness can instantiate the original and the copy side
-  by side. Every task of every named ``.sby`` file must pass, and a prove task must also end in a full
-  proof. These harnesses are not part of ``make formal``, because they need the copy.
+  by side. Each task of the named ``.sby`` files runs as its own ``sby`` process, two at a time, and has
+  30 minutes. Every task must pass, and a prove task must also end in a full proof. These harnesses are
+  not part of ``make formal``, because they need the copy.
 
 A waiver text that starts with "equivalent" and names the proof command, followed by "(eqy)" or "(sby)", is
 a proof, not a waiver. ``make mutants`` runs that command again for every such row that survives its test,
@@ -421,7 +422,8 @@ and the row fails when the proof does not close.
   active) is proved equivalent at the ``kd_rs_dec`` boundary by two SymbiYosys proofs, described in
   ``formal.rst``. One shows that the original and the mutated ``kd_rs_bm`` give the same valid and tag, and
   the same result for every active codeword. The other shows that the Chien and Forney stages give the same
-  verdicts when their input differs only for inactive codewords. Both proofs take about 15 minutes.
+  verdicts when their input differs only for inactive codewords. Both proofs together take about 7
+  minutes.
 - Mutant 13 (one more pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a
   beat, which the segment rules exclude) is waived.
 - Mutant 3 (in ``kd_rs_enc``) is waived. It changes only parity symbols 8 to 15 in the 8-parity and FEC-off
@@ -431,15 +433,16 @@ and the row fails when the proof does not close.
 - Mutant 31 (the quantum of the weighted round robin given to every class but the next one) is killed by
   ``link_tx_wrr``, which measures the shares of saturated classes against their weights.
 
-We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged design. Row 15 of the packer
-left the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now
-names ``formal_retry_timer``, which kills it, and row 31 names ``link_tx_packer``, which kills it since the
-WRR turn moved to the next class with words on offer. The rows of ``kd_train`` and ``kd_flit_packer`` ran
-again after the new checks (27, 28, 14 and 31 killed, 16 proved again). The lane rows were run again on the
-current alignment rule of ``kd_lane_err``, with the same outcome. The rows of ``kd_rs_dec`` ran again with
-the proof of row 21 (20, 22 and 23 killed, 21 proved). Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25,
-27 to 29 and 31 are killed, rows 10, 16, 21, 26 and 30 are proved equivalent, and rows 3 and 13 are
-waived. No row survives without a proof or a waiver.
+We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged design. Row 15 of the packer left
+the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now names
+``formal_retry_timer``, which kills it, and row 31 names ``link_tx_packer``, which kills it since the WRR turn
+moved to the next class with words on offer. The rows of ``kd_train`` and ``kd_flit_packer`` ran again after
+the new checks (27, 28, 14 and 31 killed, 16 proved again). The lane rows were run again on the current
+alignment rule of ``kd_lane_err``, with the same outcome. The rows of ``kd_rs_dec`` ran again with the proof
+of row 21 (20, 22 and 23 killed, 21 proved). After the runner learned the SymbiYosys proofs, rows 10, 16 and
+30 were proved again through its proof path, and row 26 with ``scripts/mutants.py equiv`` and two eqy jobs in
+839 seconds. Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 to 29 and 31 are killed, rows 10, 16, 21,
+26 and 30 are proved equivalent, and rows 3 and 13 are waived. No row survives without a proof or a waiver.
 
 Formal proofs
 -------------
