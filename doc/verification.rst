@@ -521,8 +521,12 @@ Results
      - pass
    * - ``kd_rs_dec`` (208,160, 14 register files)
      - ``rs_dec_rand``
+     - 1, 2
+     - pass, 1,978 and 1,987 flits, worst status latency 5 cycles on the fast path and 19 on the slow path
+   * - ``kd_rs_dec``
+     - ``rs_dec_directed``, ``rs_dec_reset``
      - 1
-     - pass, 1,978 flits, worst status latency 5 cycles on the fast path and 19 on the slow path
+     - pass, with the same latencies, last beat in to last beat out 26 cycles
    * - ``kd_tx_fec`` (39,828) in both adapters of ``tb_top``
      - ``e2e_basic``
      - 1, 2, 3
