@@ -203,6 +203,7 @@ class kd_lane_model;
   int last_payload_seq;
   bit replaying;
   bit after_gap;
+  bit param_seen;  // PARAM sent since the last payload flit: a bring-up restarts the sequence
   int cut_seq;  // new payload flit cut by an abort, whose content arrives with its resend
 
   // CURRENT FLIT
@@ -453,6 +454,7 @@ class kd_lane_model;
       n_sb_lost++;
       tb_note($sformatf("%s: sideband message of type %02h lost", name, sb_lose_type));
     end
+    if (tx_vif.sb_tx_valid && !sb_prev_valid && tx_vif.sb_tx_data == 8'h11) param_seen = 1;
     sb_prev_valid = tx_vif.sb_tx_valid;
   endfunction
 
@@ -525,7 +527,9 @@ class kd_lane_model;
     is_new = 0;
     if (int'(hdr[1:0]) == FT_PAYLOAD) begin
       s = int'(hdr[12:3]);
-      if (expect_new < 0 || (after_gap && s == 0)) begin
+      // Sequence 0 after a gap starts a new link only after a bring-up. After a retrain the replay
+      // can also start at 0, when nothing was acked before it.
+      if (expect_new < 0 || (after_gap && param_seen && s == 0)) begin
         is_new  = 1;
         cut_seq = -1;
         foreach (in_msg[c]) in_msg[c] = 0;
@@ -552,6 +556,7 @@ class kd_lane_model;
       if (s == cut_seq) cut_seq = -1;
       last_payload_seq = s;
       after_gap = 0;
+      param_seen = 0;
       if (gap_track && last_payload_t != 0 && int'(now - last_payload_t) > max_payload_gap) begin
         max_payload_gap = int'(now - last_payload_t);
         max_gap_at = now;
