@@ -61,8 +61,11 @@ module kd_train_switch
   logic rerun_r;
   logic [HOLD_W-1:0] holdoff_r;
   kd_mode_t req_mode;
+  logic newer_req;
 
   assign req_mode = mode_clean(i_mode_req);
+  // MODE_REQ written again while the own request waited for its acknowledge
+  assign newer_req = req_mode != target_r;
   assign o_my_sw  = '{new_mode: agreed_r, old_mode: sw_old_r, busy: busy_r};
 
   // RETRAIN MODE
@@ -166,7 +169,7 @@ module kd_train_switch
         o_sw_req  <= 1'b1;
         o_sw_mode <= agree_mode;
         if (o_accept && wait_r) want_r <= 1'b0;  // the peer's request won
-        if (i_ack) want_r <= i_mode_req_wr;
+        if (i_ack) want_r <= i_mode_req_wr || newer_req;
       end else begin
         if (o_grant) begin
           wait_r   <= 1'b1;
@@ -176,7 +179,7 @@ module kd_train_switch
           wait_r <= 1'b0;
           // refused while the peer was busy: ask again later; lost a tie: drop it
           if (i_ack_busy) holdoff_r <= HOLD_W'(HOLDOFF_CYCLES);
-          else want_r <= i_mode_req_wr;
+          else want_r <= i_mode_req_wr || newer_req;
         end
         if (i_fail) wait_r <= 1'b0;
         if (nothing_to_do) want_r <= i_mode_req_wr;
