@@ -159,6 +159,22 @@ Weaknesses found by reasoning or probes
    * - Area
      - ``kd_flit_packer`` is about 94,000 cells and ``kd_axi_bridge`` 79,652, of which the read and write
        outstanding tables are 13,069 and 12,496 (per-ID lists of 64 IDs with their selects).
+   * - ``SWITCH_BUSY`` timing
+     - ``STATUS.SWITCH_BUSY`` is set when a switch is agreed, not at the ``MODE_REQ`` write, so it reads 0
+       while the adapter's own SWITCH request is on its way (``down_storm`` seed 10 read it 13 cycles after
+       the write). The specification does not say when it rises.
+   * - ``MODE_REQ`` written during a request
+     - A ``MODE_REQ`` write made while the adapter's own SWITCH request waited for its acknowledge was
+       dropped at the acknowledge. The request is now kept when the register holds another mode than the
+       one asked for, as the corner-case table of ``interface.rst`` says. No test writes ``MODE_REQ`` in
+       that window; the fix was checked with the training and mode tests only.
+   * - A request in the first cycle of link-up
+     - No run has taken an AXI request in the first cycle of link-up, because answers given with SLVERR
+       were still open at every link-up, so that outcome of the corner-case table is unchecked.
+   * - A repair during a retrain
+     - A REPAIR request can be granted in the cycle of a RETRAIN indication. The peer refuses it while it
+       retrains and the requester ignores the answer. This was found by reading ``kd_train`` and has no
+       test.
    * - Mutant proofs in CI
      - ``make mutants`` proves each equivalent row again with eqy or SymbiYosys. Row 26 takes about 5
        minutes with six eqy jobs on an idle machine, and the two proofs of row 21 about 7 minutes with two

@@ -51,11 +51,12 @@ the OpenROAD flow scripts with ASAP7 for synthesis and layout.
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no undriven output bit of a module |
 | `make formal` | every SymbiYosys proof in `formal/`, side by side (`doc/formal.rst`) |
-| `make mutants` | the 30 drawn RTL faults, each on its own copy against its test, copies built side by side; each row proved equivalent is proved again with eqy |
+| `make mutants` | the 30 drawn RTL faults, each on its own copy against its test, copies built side by side; each row proved equivalent is proved again with eqy or SymbiYosys |
 | `make model` | the Murphi models of the replay, retry pipeline and mode-switch protocol (rumur; outside CI) |
 | `make synth UNIT=kd_rs_dec` | ASAP7 synthesis of one unit or the whole design and slow-corner timing |
 | `make pnr UNIT=kd_regs` | the stock OpenROAD flow through routing for one unit |
 | `make gatesim UNIT=kd_regs` | a synthesized netlist in Icarus from X through reset; every control output must be known |
+| `make netsim UNIT=kd_tx_fec TEST=fec_tx` | tests in Verilator with one unit's synthesized netlist in place of its RTL, on cell models generated from the PDK's Liberty files (outside CI) |
 | `python3 scripts/seed_sweep.py --seeds 1-10` | every top-level test on a range of seeds, with a test-by-seed table (outside CI) |
 
 CI runs `.ci/run`, which installs `lcov` and the Python packages and runs `make lint`, `make elab`,
@@ -77,10 +78,13 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | longest gap without payload after an injected error, same run | 16 cycles | `REPLAY_TIMEOUT` + 32 | `make test TEST=mode_walk.req` |
 | stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 92.56% | 97% | `make test TEST=stream_goodput` (known miss) |
 | stream goodput, same, four channels | 97.96% | 97% | `make test TEST=stream_goodput` |
-| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 95.08% of the error-free run | 95% | `make test TEST=replay_goodput` (seed 7 gives 94.80%, a known miss) |
+| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 95.08% of the error-free run | 95% | `make test TEST=replay_goodput` (seed 7 gives 94.80%, a known miss; seed 8 95.02%) |
 | LL latency, back-to-back LL messages | 13 cycles | 14 | `make test TEST=dr5_ll_b2b` |
-| AXI single-beat writes and reads accepted per cycle | 0.9997 and 1.00 | 1.00 | `make test TEST=axi_single_beat` (known miss for writes) |
+| AXI single-beat writes and reads accepted per offered cycle | 1.00 and 1.00 | 1.00 | `make test TEST=axi_single_beat` (seeds 1 to 8) |
 | AXI requests open at a link-down, last answer after the link-down | at most 2 cycles over owed beats plus stalls | 2 (`interface.rst`) | `make test TEST=axi_drain_slow` and the drain check of every top-level test |
+| AXI requests taken while the link is down: SLVERR, and no new request before the last has ended | every one in every top-level test | all | the hold check of every top-level test |
+| random resets, link disables, slips, retrains and mode requests under saturated traffic | 19 of 20 seed runs pass; worst bring-up 3,607 cycles, worst retrain 1,453 | all; retrain limit 16,384 | `make test TEST=down_storm` and `down_storm.d32`, seeds 1 to 10 (seed 8 at `PHY_DLY=8` is a known failure) |
+| LL copies held at a link-down, drained with traffic resumed at once | 44 cycles | 120 (unit test) | `make test TEST=link_rx_quick_up` |
 | lost flit alignment, slip to retrain, FEC off, x16 | 1,032 cycles | 1,040 (`link.rst`) | `make test TEST=lane_train_align_lost_off` |
 | lost flit alignment, slip to retrain, 16 parity, x16 | 40 cycles | 48 (`link.rst`) | `make test TEST=lane_train_align_lost_p16` |
 | retrains under saturated traffic, exactly-once delivery | 12 of 12, 8 during a replay | all | `make test TEST=retrain_replay` |
@@ -89,23 +93,29 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
 | decoder last beat in to last corrected beat out | 26 cycles | 28 (budget) | `make test TEST=rs_dec_directed` |
 | receive pins to raw beat 0 at x16 | 3 cycles | 3 (budget) | `make test TEST=lane_train_bringup` |
-| peer held in reset to local link-down | 2,004 to 2,048 cycles | 2,048 + sideband delay + 4 (`link.rst`) | `make test TEST=lane_train_peer_reset` |
+| peer held in reset to local link-down | 1,810 to 2,048 cycles | 2,048 + sideband delay + 4 (`link.rst`) | `make test TEST=lane_train_peer_reset` |
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.8% | 97% | `make test TEST=link_tx_packer_1ch` |
 | packer slot use, four stream channels | 97.6% | 97% | `make test TEST=link_tx_packer` |
 | WRR shares, every class saturated | within 0.001 of the weight share | within 10% | `make test TEST=link_tx_wrr` |
+| WRR shares beside a class held by its own credit | class 1 0.556 against 0.682 | within 10% | `make test TEST=link_tx_wrr_ratio` (known miss) |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
 | RTL line and branch coverage over the passing tests | 99.6% (3,824 of 3,841) and 98.6% | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
 | mutants killed, proved equivalent, waived, open | 23, 4, 2, 1 | all killed or proved, at most 2 waived | `make mutants` |
 
-The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) was run on the top-level tests before the
-branches were merged: every test passed on every seed except the listed known failures and
-`replay_goodput` on seeds 7 and 8. It has not been repeated on the merged design.
+The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) ran every top-level test on seeds 1 to 10
+before this round of fixes: 491 runs passed, 28 were listed known failures and 8 failed. Two of the
+failures were testbench faults and four were design faults (a queued-words assertion after a slip at x8, a
+switch agreed in the cycle of a retrain, flit 0 found a cycle late after a retrain, and the AXI hold found
+by the new hold check); each is fixed and its seed is a fixed-seed line of `dv/tests.list`. The other two
+are the listed replay goodput miss on seed 7.
 
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
 The figures of `kd_tx_fec`, `kd_train`, `kd_stream`, `kd_tx_msgq`, `kd_crc_fix` and `kd_flit_packer` are
-from earlier RTL and were not repeated; `kd_ll_port` was repeated for its slack only. `kd_link_tx` has no run
-of its own: in the first whole-design run its eight class queues, packer and retry unit held 222,742 cells. The whole
+from earlier RTL and were not repeated; `kd_ll_port` was repeated for its slack only. `kd_link_tx`
+synthesized alone has 224,147 cells and -55.3 ps, on paths from its `i_abort` input with the unit's input
+delay (a known miss; in the whole design the same logic meets timing). `kd_lane` was not repeated after the
+change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole
 design and its figures per unit are in `doc/implementation.rst`.
 
 | unit | cells before | cells now | worst setup slack now |
@@ -117,7 +127,7 @@ design and its figures per unit are in `doc/implementation.rst`.
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
 | `kd_rs_dec` | | 208,160 and 14 register files | +448 ps |
-| `kd_link_rx` | | 397,597 and 78 register files | +496 ps |
+| `kd_link_rx` | 397,597 (+496 ps) | 403,196 and 78 register files | +502.5 ps |
 | `kd_tx_fec` | | 39,828 | +141 ps |
 | `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
@@ -130,4 +140,6 @@ violation, worst setup slack +681 ps (slow) and +732 ps (fast), worst hold slack
 been repeated. `kd_tx_fec` reaches global routing with +12.0 ps of estimated setup slack, and its detailed
 routing has not finished in two attempts (a known miss, see `doc/implementation.rst`). The whole design is laid
 out unit by unit because it is past 40,000 cells. `make gatesim` passes its reset check on the netlists of
-`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the first whole-design run; no test has run on a netlist.
+`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the first whole-design run; `make netsim` passes `regs_apb`, `fec_tx` and the three decoder tests on the netlists of `kd_regs`,
+`kd_tx_fec` and `kd_rs_dec`, and `e2e_basic`, `fec16_storm.req` and `mode_walk.req` with the `kd_tx_fec` or
+`kd_regs` netlist in both adapters; no test has run on the whole-design netlist.
