@@ -177,7 +177,15 @@ Top-level tests
        hold
    * - ``axi_single_beat``
      - single-beat AXI writes, then reads, saturated
-     - an AW with its W beat, or an AR, taken in every cycle one is offered below 32 outstanding
+     - an AW or an AR taken in every cycle one is offered below 32 outstanding, and the W beat of each
+       write in the cycle after its AW (W beats are counted over the window shifted by one cycle)
+   * - ``down_storm``, ``down_storm.d32``
+     - 28 to 40 random resets of either adapter, ``CTRL.LINK_EN`` toggles, lane slips, ``CTRL.RETRAIN``
+       and ``MODE_REQ`` writes under saturated traffic on every class, also during the bring-up and the
+       drain of the event before
+     - the link-down outcomes below hold, the link is up again within the retrain limit and a derived
+       bring-up bound after each event, both ends agree on the mode, and every count balances after the
+       final drain
    * - ``align_lost_fec0``, ``align_lost_fec16``
      - every lane from A to B slips by one cycle under traffic, FEC off and 16 parity
      - retrain starts within the derived bound and is up within 16,384 cycles, no link-down, nothing
