@@ -99,16 +99,18 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | WRR shares, every class saturated | within 0.001 of the weight share | within 10% | `make test TEST=link_tx_wrr` |
 | WRR shares beside a class held by its own credit | class 1 0.556 against 0.682 | within 10% | `make test TEST=link_tx_wrr_ratio` (known miss) |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| RTL line and branch coverage over the passing tests | 99.6% (3,824 of 3,841) and 98.6% | 90% | `make coverage` |
+| RTL line and branch coverage over the passing tests | 99.6% (3,869 of 3,886) and 98.6% (15,471 of 15,687) | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
-| mutants killed, proved equivalent, waived, open | 23, 4, 2, 1 | all killed or proved, at most 2 waived | `make mutants` |
+| mutants killed, proved equivalent, waived, open | 23, 5, 2, 0 | all killed or proved, at most 2 waived | `make mutants` |
 
 The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) ran every top-level test on seeds 1 to 10
-before this round of fixes: 491 runs passed, 28 were listed known failures and 8 failed. Two of the
-failures were testbench faults and four were design faults (a queued-words assertion after a slip at x8, a
-switch agreed in the cycle of a retrain, flit 0 found a cycle late after a retrain, and the AXI hold found
-by the new hold check); each is fixed and its seed is a fixed-seed line of `dv/tests.list`. The other two
-are the listed replay goodput miss on seed 7.
+twice. Before this round of fixes 491 runs passed, 28 were listed known failures and 8 failed: two
+testbench faults and four design faults (a queued-words assertion after a slip at x8, a switch agreed in
+the cycle of a retrain, flit 0 found a cycle late after a retrain, and the AXI hold found by the new hold
+check), plus the listed replay goodput miss on seed 7. Each is fixed and its seed is a fixed-seed line of
+`dv/tests.list`. On the merged design, with `down_storm` and `down_storm.d32` added, 539 of 565 runs
+passed and the other 26 were the listed known failures (`ll_cut_x8` and `stream_goodput` on every seed,
+`replay_goodput` and `replay_goodput.nak` on seed 7, and `down_storm` on seed 8).
 
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
 The figures of `kd_tx_fec`, `kd_train`, `kd_stream`, `kd_tx_msgq`, `kd_crc_fix` and `kd_flit_packer` are
