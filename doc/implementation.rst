@@ -269,10 +269,9 @@ was passed with ``KD_NETLIST``. The outputs that the check treats as data are li
 
 Not run:
 
-- No test has run on a synthesized netlist, at the top level or in a unit testbench. The testbenches need
-  Verilator, and Verilator ignores the specify blocks of the ASAP7 flip-flop models, whose clock and data
-  reach the state only through the delayed signals of ``$setuphold``. A Verilator run would need flip-flop
-  models of our own.
+- Tests on a netlist run with ``make netsim`` (``verification.rst``), on the netlists of ``kd_regs``,
+  ``kd_tx_fec`` and ``kd_rs_dec``. None has run on the netlist of the whole design, because ``tb_top`` reaches
+  into ``kd_adapter`` by hierarchical name.
 - The reset check of the whole design needs more than 9.5 GB of virtual memory in Icarus. It ran out of
   memory under limits of 5 and 9.5 GB and passed under 14 GB.
 
