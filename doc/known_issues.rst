@@ -48,10 +48,6 @@ Failing tests and missed targets
        for credit, met the rule (class 1 at 0.63, the others at their share), but it lowered
        ``stream_goodput`` with four channels from 97.96% to 97.63% and ``replay_goodput.s8`` from 95.02% to
        94.94%, so it was not taken.
-   * - ``down_storm.s8``
-     - The assertion ``a_crc_after_status`` of ``kd_lane_err`` fails on A after a lane slip in the first
-       flits after a bring-up: the CRC result of a flit no longer comes 3 cycles after its decoder status
-       (``link.rst``, flit alignment). The other seeds of ``down_storm`` pass at both delays.
    * - ``kd_link_tx`` synthesized alone
      - -55.3 ps at the slow corner (``make synth UNIT=kd_link_tx``). The failing paths start at the
        ``i_abort`` input with the unit's input delay of 624.9 ps and run through the slot decision of the

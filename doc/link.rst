@@ -55,9 +55,12 @@ at bring-up and after a retrain.
 
 A receiver that has lost the boundary (a slipped lane word, a missed mode switch, or a peer that stopped
 sending flits) sees only failing flits. The lane layer judges every flit: it fails when the decoder finds
-it uncorrectable, or when its CRC fails after correction. The CRC result comes from the link receiver
-exactly 3 cycles after the flit's decoder status, and the lane layer delays the status to meet it. The
-alignment counts as lost after either of two runs:
+it uncorrectable, or when its CRC fails after correction. The link receiver reports a failed CRC 3 cycles
+after the flit's decoder status, or up to 6 cycles when the CRC correction term takes two passes, and a
+later flit's report can then come first. The lane layer judges every flit 6 cycles after its status and
+gives each failed CRC to the oldest clean flit that is at least 3 cycles old and has not failed yet, so the
+runs count every failure, although two close flits can swap places in them. The alignment counts as lost
+after either of two runs:
 
 - 8 flits in a row that the decoder finds uncorrectable;
 - 256 flits in a row that fail either way. A flit that passes ends both runs, and a flit that is corrected
@@ -89,7 +92,9 @@ cycle of the first failing flit at the receive pins, the retrain starts within t
      - 2,092 cycles
 
 The 44 cycles are the LL verdict limit of 40 cycles after a flit's last beat, which bounds the flit's
-decoder status and CRC result as well, and the registers from the result to the retrain. A random flit is
+decoder status and CRC result as well, and the registers from the result to the retrain. The lane layer's
+verdict 6 cycles after the status stays inside that limit, because the decoder budget in the architecture
+notes puts the status well ahead of it. A random flit is
 taken for a good one with a probability near 2^-32, so a misaligned receiver cannot stay up. Random errors
 do not end the alignment in practice, because 8 uncorrectable flits in a row at a rate of one in 1,000
 have a probability near 10^-24.
@@ -100,8 +105,8 @@ retrain section), so every bulk message is still delivered exactly once and in o
 The lane and training testbench moves the flit boundary of one direction by one cycle and times the retrain
 (``lane_train_align_lost_off`` with FEC off, ``lane_train_align_lost_p16`` with 16 parity). Its stand-in
 decoder gives each status one cycle after the flit's last beat, and each test allows the run length in
-flit slots plus 16 cycles. At x16 and seed 1 they measure 1,032 cycles (limit 1,040) and 40 cycles (limit
-48). At the top level ``align_lost_fec0`` and ``align_lost_fec16`` measure 1,033 and 57 cycles from the
+flit slots plus 16 cycles. At x16 and seed 1 they measure 1,035 cycles (limit 1,040) and 43 cycles (limit
+48). At the top level ``align_lost_fec0`` and ``align_lost_fec16`` measure 1,036 and 60 cycles from the
 slip to the retrain.
 
 Training words

@@ -29,7 +29,7 @@ module kd_lane
     input logic i_dec_uncorrectable,
     input kd_err_t [MAX_ERRS-1:0] i_dec_errs,
     input logic [FLIT_HIST_W-1:0] i_dec_flit_num,  // low bits of the flit number
-    input logic i_crc_fail,  // CRC failed after correction, CRC_DELAY cycles after the status
+    input logic i_crc_fail,  // CRC failed after correction, CRC_DELAY to CRC_DELAY_MAX after the status
     output logic [PHY_LANES-1:0][SYM_CNT_W-1:0] o_lane_syms,
     // training control
     input kd_txc_e i_txc,

@@ -121,10 +121,10 @@ module kd_lane_err
   end
 
   // FLIT VERDICT
-  // The link layer reports a failed CRC a fixed CRC_DELAY cycles after the
-  // decoder status of the flit, so statuses are delayed to meet it.
-  logic [CRC_DELAY-1:0] wait_clean_r;
-  logic [CRC_DELAY-1:0] wait_uncorr_r;
+  // A failed CRC comes CRC_DELAY to CRC_DELAY_MAX cycles after the status, so every verdict
+  // waits CRC_DELAY_MAX and a failure goes to the oldest clean flit not yet failed.
+  logic [CRC_DELAY_MAX-1:0] wait_clean_r;
+  logic [CRC_DELAY_MAX-1:0] wait_uncorr_r;
   logic verdict_valid;
   logic verdict_uncorr;
   logic verdict_fail;
@@ -134,8 +134,8 @@ module kd_lane_err
       wait_clean_r  <= '0;
       wait_uncorr_r <= '0;
     end else begin
-      wait_clean_r  <= {wait_clean_r[CRC_DELAY-2:0], 1'b0};
-      wait_uncorr_r <= {wait_uncorr_r[CRC_DELAY-2:0], 1'b0};
+      wait_clean_r  <= {wait_clean_r[CRC_DELAY_MAX-2:0], 1'b0};
+      wait_uncorr_r <= {wait_uncorr_r[CRC_DELAY_MAX-2:0], 1'b0};
       if (i_dec_valid) begin
         if (!i_dec_uncorrectable) begin
           wait_clean_r[0] <= 1'b1;
@@ -146,9 +146,34 @@ module kd_lane_err
     end
   end
 
-  assign verdict_valid  = wait_clean_r[CRC_DELAY-1] || wait_uncorr_r[CRC_DELAY-1];
-  assign verdict_uncorr = wait_uncorr_r[CRC_DELAY-1];
-  assign verdict_fail   = verdict_uncorr || i_crc_fail;
+  // CRC FAILURES
+  // A two-pass term can report after a later single-pass one, so a failure may be charged to the
+  // wrong one of two close flits. Only the order within the run changes, never the count.
+  logic [CRC_DELAY_MAX-1:0] wait_fail_r;
+  logic [CRC_DELAY_MAX-1:0] fail_open;
+  logic [CRC_DELAY_MAX-1:0] fail_take;
+
+  always_comb begin
+    fail_open = wait_clean_r & ~wait_fail_r;
+    fail_open[CRC_DELAY-2:0] = '0;
+    fail_take = '0;
+    for (int k = 0; k < CRC_DELAY_MAX; k++) begin
+      if (fail_open[k]) fail_take = CRC_DELAY_MAX'(1) << k;
+    end
+    if (!i_crc_fail) fail_take = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      wait_fail_r <= '0;
+    end else begin
+      wait_fail_r <= {wait_fail_r[CRC_DELAY_MAX-2:0] | fail_take[CRC_DELAY_MAX-2:0], 1'b0};
+    end
+  end
+
+  assign verdict_valid = wait_clean_r[CRC_DELAY_MAX-1] || wait_uncorr_r[CRC_DELAY_MAX-1];
+  assign verdict_uncorr = wait_uncorr_r[CRC_DELAY_MAX-1];
+  assign verdict_fail = verdict_uncorr || wait_fail_r[CRC_DELAY_MAX-1] || fail_take[CRC_DELAY_MAX-1];
 
   // ALIGNMENT LOSS
   // A misaligned flit is nearly always uncorrectable with FEC on, so a short run of those ends the
@@ -186,7 +211,7 @@ module kd_lane_err
   // a CRC result belongs to a flit that the decoder could correct
   a_crc_after_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_crc_fail |-> wait_clean_r[CRC_DELAY-1]);
+      i_crc_fail |-> fail_open != '0);
   a_runs_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       32'(uncorr_run_r) <= 32'(fail_run_r) && 32'(uncorr_run_r) < LOSS_FLITS);

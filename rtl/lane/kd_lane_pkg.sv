@@ -16,6 +16,7 @@ package kd_lane_pkg;
   localparam int unsigned LOSS_FLITS = 8;  // uncorrectable flits in a row that end the alignment
   localparam int unsigned LOSS_FAIL_FLITS = 256;  // flits in a row failing either way, the same
   localparam int unsigned CRC_DELAY = 3;  // decoder status to the link layer's CRC failure
+  localparam int unsigned CRC_DELAY_MAX = 6;  // the same when the CRC term takes two passes
 
   typedef logic [PHY_LANES-1:0] kd_lane_mask_t;
   typedef logic [DATA_LANES-1:0][PHY_LANE_W-1:0] kd_rx_sel_t;

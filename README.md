@@ -83,10 +83,10 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | AXI single-beat writes and reads accepted per offered cycle | 1.00 and 1.00 | 1.00 | `make test TEST=axi_single_beat` (seeds 1 to 8) |
 | AXI requests open at a link-down, last answer after the link-down | at most 2 cycles over owed beats plus stalls | 2 (`interface.rst`) | `make test TEST=axi_drain_slow` and the drain check of every top-level test |
 | AXI requests taken while the link is down: SLVERR, and no new request before the last has ended | every one in every top-level test | all | the hold check of every top-level test |
-| random resets, link disables, slips, retrains and mode requests under saturated traffic | 19 of 20 seed runs pass; worst bring-up 3,607 cycles, worst retrain 1,453 | all; retrain limit 16,384 | `make test TEST=down_storm` and `down_storm.d32`, seeds 1 to 10 (seed 8 at `PHY_DLY=8` is a known failure) |
+| random resets, link disables, slips, retrains and mode requests under saturated traffic | 20 of 20 seed runs pass; worst bring-up 3,613 cycles, worst retrain 1,457 | all; retrain limit 16,384 | `make test TEST=down_storm` and `down_storm.d32`, seeds 1 to 10 |
 | LL copies held at a link-down, drained with traffic resumed at once | 44 cycles | 120 (unit test) | `make test TEST=link_rx_quick_up` |
-| lost flit alignment, slip to retrain, FEC off, x16 | 1,032 cycles | 1,040 (`link.rst`) | `make test TEST=lane_train_align_lost_off` |
-| lost flit alignment, slip to retrain, 16 parity, x16 | 40 cycles | 48 (`link.rst`) | `make test TEST=lane_train_align_lost_p16` |
+| lost flit alignment, slip to retrain, FEC off, x16 | 1,035 cycles | 1,040 (`link.rst`) | `make test TEST=lane_train_align_lost_off` |
+| lost flit alignment, slip to retrain, 16 parity, x16 | 43 cycles | 48 (`link.rst`) | `make test TEST=lane_train_align_lost_p16` |
 | retrains under saturated traffic, exactly-once delivery | 12 of 12, 8 during a replay | all | `make test TEST=retrain_replay` |
 | LL copies of flits read across a slip that commit | 0 | 0 | `make test TEST=align_slip_fec0` |
 | decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
