@@ -171,6 +171,12 @@ Weaknesses found by reasoning or probes
      - A REPAIR request can be granted in the cycle of a RETRAIN indication. The peer refuses it while it
        retrains and the requester ignores the answer. This was found by reading ``kd_train`` and has no
        test.
+   * - CRC result up to 6 cycles after the status
+     - The lane layer judges every flit 6 cycles after its decoder status, because a CRC term that takes
+       two passes in ``kd_crc_fix`` comes 4 to 6 cycles after the status. The 6-cycle bound comes from the
+       budget of ``architecture.rst`` and is checked only by ``a_crc_after_status``. Lost alignment is now
+       found 3 cycles later, and ``lane_train_align_lost_off`` has 5 cycles of margin (1,035 against
+       1,040).
    * - Mutant proofs in CI
      - ``make mutants`` proves each equivalent row again with eqy or SymbiYosys. Row 26 takes about 5
        minutes with six eqy jobs on an idle machine, and the two proofs of row 21 about 7 minutes with two

@@ -110,7 +110,9 @@ the cycle of a retrain, flit 0 found a cycle late after a retrain, and the AXI h
 check), plus the listed replay goodput miss on seed 7. Each is fixed and its seed is a fixed-seed line of
 `dv/tests.list`. On the merged design, with `down_storm` and `down_storm.d32` added, 539 of 565 runs
 passed and the other 26 were the listed known failures (`ll_cut_x8` and `stream_goodput` on every seed,
-`replay_goodput` and `replay_goodput.nak` on seed 7, and `down_storm` on seed 8).
+`replay_goodput` and `replay_goodput.nak` on seed 7, and `down_storm` on seed 8). The lane-layer fix
+that followed makes `down_storm` pass on seeds 1 to 10 at both delays; the rest of the sweep was not repeated
+after it.
 
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
 The figures of `kd_tx_fec`, `kd_train`, `kd_stream`, `kd_tx_msgq`, `kd_crc_fix` and `kd_flit_packer` are
