@@ -99,7 +99,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | WRR shares, every class saturated | within 0.001 of the weight share | within 10% | `make test TEST=link_tx_wrr` |
 | WRR shares beside a class held by its own credit | class 1 0.556 against 0.682 | within 10% | `make test TEST=link_tx_wrr_ratio` (known miss) |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| RTL line and branch coverage over the passing tests | 99.6% (3,869 of 3,886) and 98.6% (15,471 of 15,687) | 90% | `make coverage` |
+| RTL line and branch coverage over the passing tests | 99.6% (3,881 of 3,898) and 98.6% (15,503 of 15,719) | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
 | mutants killed, proved equivalent, waived, open | 23, 5, 2, 0 | all killed or proved, at most 2 waived | `make mutants` |
 
