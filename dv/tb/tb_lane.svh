@@ -244,6 +244,7 @@ class kd_lane_model;
   int unsigned n_sb_lost;
   bit sb_prev_valid;
   int ignore_lane;  // lane the receiver no longer uses
+  bit lanes_off;  // every receive lane reads zero, so that training cannot lock
   bit verbose;
   longint unsigned trace_from;
   longint unsigned trace_to;
@@ -324,6 +325,9 @@ class kd_lane_model;
   int unsigned n_replay_w1;
   int unsigned n_inserted_ll;
   bit prev_idle_ll;
+  int unsigned n_win;  // flits with a message in the x8 window
+  int unsigned n_ctrl_after_ll;  // control flits right behind an idle flit with LL
+  longint unsigned ctrl_at[$];  // start of every control flit
 
   // NAK CHECK
   // Headers from the peer as they reach our transmitter, then the NAKs that still await a replay
@@ -560,7 +564,7 @@ class kd_lane_model;
       src = reversed ? 17 - j : j;
       dly = phy_dly + slip + skew[src] + slot_dly;
       if (slot_step != 0 && now >= slot_from + longint'(dly)) dly += slot_step;
-      r[j] = (now >= longint'(dly)) ? dl[(now-dly)%1024][src] : 32'h0;
+      r[j] = (now >= longint'(dly) && !lanes_off) ? dl[(now-dly)%1024][src] : 32'h0;
     end
     rx_vif.phy_rx_data = r;
     if (now >= longint'(sb_dly)) begin
@@ -1064,6 +1068,11 @@ class kd_lane_model;
       n_ll++;
       if (!is_payload_type(ftype)) n_ll_idle++;
     end else if (is_payload_type(ftype)) n_bulk_w1++;
+    if (r.width == 1 && f.win()) n_win++;
+    if (ftype == FT_CONTROL) begin
+      ctrl_at.push_back(r.start);
+      if (prev_idle_ll) n_ctrl_after_ll++;
+    end
     last_ack = f.ack();
     if (r.correctable && peer != null && tx_vif.link_up && rx_vif.link_up)
       peer.hdr_q.push_back('{f.ack(), f.nak(), r.rx_last});

@@ -22,6 +22,8 @@ class kd_ll_msg;
   bit claimed;  // a verdict delivers it, in verdict order
   bit passable;  // some read of its flit arrived whole and correctable
   int delivered;  // commits and final copies seen
+  int pos;  // LL position it was placed in: 0 for beat 0, 2 for the window
+  int lat = -1;  // cut-through latency of its first copy, channel delay excluded
 
   function new();
     uid = next_uid++;
@@ -225,6 +227,7 @@ class kd_ll_sb;
       if (m != null) begin
         void'(sent_q.pop_front());
         m.placed = 1;
+        m.pos    = pos;
         m.t_tx   = r.start;
         m.num    = int'(desc[31:16]);
         n_placed++;
@@ -535,7 +538,10 @@ class kd_ll_sb;
       if (e.rec.first_read != null) n_second_copies++;
       if (e.rec.split) n_split_copies++;
       if (e.msg != null && !e.rec.misread && !e.rec.split) begin
-        if (e.rec.first_read == null) h_lat.add(int'(o.t - e.msg.t_acc) - e.rec.chan_dly);
+        if (e.rec.first_read == null) begin
+          h_lat.add(int'(o.t - e.msg.t_acc) - e.rec.chan_dly);
+          if (e.msg.lat < 0) e.msg.lat = int'(o.t - e.msg.t_acc) - e.rec.chan_dly;
+        end
         h_rx.add(int'(o.t - e.rec.start) - e.rec.chan_dly);
       end
     end
