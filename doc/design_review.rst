@@ -322,7 +322,8 @@ proposal carries and the tests that now cover them in the built design.
        words of bulk per flit, 28% to 45% of the x8 bulk area depending on the mode.
      - low
      - State the cost in the specification and measure x8 bulk goodput with the window.
-     - cost stated in ``interface.rst``; x8 bulk goodput with the window not measured
+     - cost stated in ``interface.rst``; ``x8_window_goodput`` measures x8 bulk goodput with and without
+       window messages (no target)
 
 Second proposal
 ~~~~~~~~~~~~~~~
@@ -386,8 +387,9 @@ a corrected beat 2 of an idle flit with a window message.
      - The second half is always decided at phase 4 of the slot, whatever ``tx_en`` does. A second half
        whose pass never started is sent and stored as a null segment from word 32 to the bulk end, without
        a window, and every stored entry has all four beats of its own flit.
-     - ``link_tx_retry`` (retry model with x8 halves and aborts at x8), ``retrain_replay_ll_x8``; a sweep
-       of the abort over the eight phases is not built
+     - ``link_tx_retry`` (retry model with x8 halves and aborts at x8), ``retrain_replay_ll_x8``,
+       ``retrain_phase_x8`` (``CTRL.RETRAIN`` on each of the eight cycles of the x8 slot, three times each,
+       under saturated traffic)
    * - Y3
      - A message accepted just after the window decision of the slot before a control slot would wait 7
        cycles for the control flit's window.
@@ -395,7 +397,8 @@ a corrected beat 2 of an idle flit with a window message.
      - None in the design. The packer inserts an LL-only idle flit when a message waits at the decision of
        a control slot, and holds LL input off through the control slots that follow, at both widths. The
        rule is now written in ``interface.rst``.
-     - none yet; ``mode_walk.req`` runs LL traffic through the switches but does not check its latency
+     - ``ll_control_slots``, ``ll_control_slots_x8`` (LL latency through eight switches at each width,
+       with the messages in the flit just ahead of a control flit counted)
    * - Y4
      - A message held for a flit cut by an abort is placed again with its own number. When the retrain
        fails into a link-down, link-up clears the counter and the receiver's window, and the held number
@@ -403,9 +406,9 @@ a corrected beat 2 of an idle flit with a window message.
      - medium
      - Held messages are dropped at every link-down and counted in ``CNT_LL_FLUSH``. A held message is
        placed again only after a retrain.
-     - built; ``link_tx_retry`` checks that no held message is dropped without a link-down. A retrain
-       forced to fail while a message is held is not built as a test, so the drop (cover point
-       ``c_held_dropped``) is reached by no directed case
+     - ``link_tx_retry`` checks that no held message is dropped without a link-down.
+       ``ll_held_down_x8`` aims an abort at a window message and makes the retrain fail into a link-down,
+       then checks ``CNT_LL_FLUSH`` and a fresh message with the same number
    * - Y5
      - A type 1 flit replayed at x8 whose stream data at words 32 and 33 look like a window would be taken
        by the joiner as a hidden window message and delivered.

@@ -98,20 +98,18 @@ Features not yet built
        because every one of its 55 blocks reads the whole netlist (5.4 GB each) and swap was nearly full
        (``implementation.rst``). On a netlist the unit's RTL assertions are
        absent, and ``regs_apb`` leaves out its counter saturation step. ``DFFASRHQNx1`` has no cell model.
-   * - LL window checks not built
-     - Three checks named in the review of the LL window (``design_review.rst``, second LL position at x8)
-       are not built: a retrain forced to fail into a link-down while a window message is held (Y4), an
-       abort swept over the eight phases of an x8 slot at the top level (Y2), and the LL latency through
-       mode-switch control slots (Y3). x8 bulk goodput with the window has not been measured (X5).
    * - LL window in the formal proof
      - The ``ll_join`` harness reads every flit at x16, so the window copy, its second verdict lane and its
        check against the window of numbers are checked in simulation only (``formal.rst``).
    * - Held window message at the top level
-     - A window message stopped in the packer by an abort is held and sent again after the retrain. Only
-       ``link_tx_retry`` aims an abort at that cycle. Between two adapters the cover point
-       ``c_held_taken_again`` of ``kd_flit_packer`` was hit once in each of ``align_slip_x8_fec8`` on seeds
-       1, 2, 7 and 10 and in no other top-level test of ``make test`` on seed 1, and the drop at a link-down
-       (``c_held_dropped``) was hit by none.
+     - A window message stopped in the packer by an abort is held and sent again after the retrain, or
+       dropped at a link-down. At the ports a held message differs from one still in the holding register
+       only by ``o_ll_ready`` being high in the cycle in which ``o_link_up`` falls, so
+       ``ll_held_down_x8`` picks its write offset by that cycle, and fails when none of the ten offsets
+       it sweeps shows it. In its coverage data on seeds 1 to 3 the cover points ``c_held_taken_again``
+       and ``c_held_dropped`` of ``kd_flit_packer`` were hit once each, at that offset (2 cycles before
+       the rise of ``o_ll_ready``). ``align_slip_x8_fec8`` hit ``c_held_taken_again`` once on each of
+       seeds 1, 2, 7 and 10.
    * - Exact cycles of three model cases
      - ``retry_ack_passes_pointer``, ``retry_ack_during_replay_read`` and ``mode_switch_request_cycle`` need
        one exact transmitter cycle that the ports cannot aim at, so those tests sweep the timing instead.

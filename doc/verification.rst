@@ -254,6 +254,34 @@ Top-level tests
        delivered, every case run at least once, and the receive counters against the lane model:
        ``CNT_CRC_FAIL`` with FEC off and ``CNT_UNCORR`` with FEC on equal to the reads across a slip, and
        ``CNT_CORRECTED`` equal to the symbols corrected in every read, both reads of a flit counted
+   * - ``retrain_phase_x8``
+     - Y2: ``CTRL.RETRAIN`` of A with its access phase on each of the eight cycles of A's flit slot in
+       turn, three times each, at x8 and 8 parity under saturated AXI and stream traffic with LL in 30% of
+       the cycles
+     - ``o_link_up`` of A falls in each of the eight cycles of the slot at A's pins at least once, bulk
+       exactly once and in order (no stale words delivered), the lane model's format checks on every
+       flit, one verdict per LL copy, no fresh message from a flit that arrived whole aborted, no
+       link-down
+   * - ``ll_control_slots``, ``ll_control_slots_x8``
+     - Y3: eight FEC switches at x16 and at x8 under saturated bulk traffic with LL in 40% of the cycles
+     - every LL message within 14 cycles; the messages accepted within two slots of a control flit and
+       those in the flit just ahead of a control flit are counted and their worst latency printed, and
+       neither group may be empty
+   * - ``ll_held_down_x8``
+     - Y4: x8, FEC off, saturated bulk traffic. Single LL messages from A find the cycles of the slot
+       whose messages the window takes, then ``CTRL.RETRAIN`` of A is swept over ten write offsets to find
+       the one at which the window has taken the message (``o_ll_ready`` high by the cycle in which
+       ``o_link_up`` falls) and the message is placed again after the retrain. That abort is repeated with
+       every lane reading zero, so that the retrain fails into a link-down
+     - such an offset exists, the link-down comes no earlier than 16,384 cycles after ``o_link_up`` fell,
+       ``CNT_LL_FLUSH`` of A moves by one and of B by none, the message is never placed, and after
+       link-up the fresh message with the same number, like every other message, is delivered exactly
+       once
+   * - ``x8_window_goodput``
+     - X5: stream alone from A, 1,024-byte packets on four channels, 16 parity, no errors; x8 with no LL,
+       with LL from A in 5% and in every cycle, then x16 with no LL
+     - a measurement, as the specification gives no target: the goodput of each window and the data words
+       per flit against the cost stated in ``interface.rst`` are printed; scoreboards clean, no replays
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the
