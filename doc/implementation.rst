@@ -146,7 +146,9 @@ its logic depth. Macros are counted as cells. Every figure is from ``make synth 
 per-instance slack of ``kd_rs_dec`` was taken again with ``FROM=kd_rs_dec`` on the netlist of that run,
 because the instance breakdown was added to the report after it. The ``kd_adapter`` row is from a run on
 the RTL of commit 1d72e96. It took 1 hour 44 minutes of wall time on a shared machine, 99 minutes of it in
-the Yosys step, with at most 3.6 GB resident in one process (``/usr/bin/time -v``).
+the Yosys step, with at most 3.6 GB resident in one process (``/usr/bin/time -v``). The ``kd_link_tx`` and
+``kd_link_rx`` rows are from commit 170c83e, with the LL window at x8. They took 12 and 29 minutes of wall
+time with ``NUM_CORES=2``, at most 1.0 and 1.6 GB resident.
 
 .. list-table::
    :header-rows: 1
@@ -161,11 +163,16 @@ the Yosys step, with at most 3.6 GB resident in one process (``/usr/bin/time -v`
      - 28,034.7
      - +447.6
      - ``g_fast[0].u_fast/c_log_y2_r[0]`` to ``o_status[315]`` (32)
+   * - ``kd_link_tx``
+     - 216,193 (16 ``fakeregfile_128x64``, 128 ``fakeregfile_32x46``)
+     - 39,495.2
+     - -24.3
+     - ``i_ll_valid`` to ``g_class[3].u_msgq/rem0_r[5]`` (32)
    * - ``kd_link_rx``
-     - 397,597 (54 ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``)
-     - 68,691.6
-     - +496.4
-     - ``i_dec_status[287]`` to ``u_crc_fix/term_r[55]`` (19)
+     - 377,202 (54 ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``)
+     - 63,248.8
+     - +5.2
+     - ``u_crc_fix/o_slot[1]`` to ``o_vd2_reason[0]`` (28)
    * - ``kd_regs``
      - 6,333
      - 924.7
@@ -257,8 +264,10 @@ and 165,492.0 um2. Its worst path ran from the tail pointer of class queue 2 (``
 ``kd_pack_offer`` into its ``o_offer`` register (36 levels).
 
 The worst decoder paths start at the log registers of the fast path and end in the status register or the
-solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` the worst paths run from the
-decoder status through the CRC correction table to the term register.
+solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` alone the five worst paths start at
+the slot register of ``u_crc_fix`` and run through the verdict logic of ``kd_ll_join`` to its verdict
+outputs (``o_vd2_reason``, ``o_vd_index``, ``o_vd_tag``), with +5.2 to +60.4 ps in 26 to 28 levels
+against the output delay of 624.9 ps.
 
 Receive unit area
 -----------------
@@ -321,8 +330,9 @@ latest ``o_line`` bit at 269.0 ps after the clock with the FIFO, 329.4 ps with t
 218.0 ps with the read register alone, against a required time of 1,408.1 ps. In the last form the line
 leaves the macro straight for the bridge, so the bridge sees the macro's clock-to-output time.
 
-``make synth UNIT=kd_link_rx`` has not been run on this RTL, so the ``kd_link_rx`` row above gives the
-earlier figures. The whole-design run on commit 376249f measures the unit inside the design with the
+The ``kd_link_rx`` row comes after these cuts, the refusal of flits of the previous link and the LL window
+at x8. Before the cuts the unit had 397,597 cells, 68,691.6 um2 and +496.4 ps, with its worst path from
+``i_dec_status[287]`` to ``u_crc_fix/term_r[55]`` (19 levels). The whole-design run on commit 376249f measures the unit inside the design with the
 three-line output stage (see below). The write queue of a class there holds 2,080 flip-flops instead of
 3,120, and the unpacker 2,831 instead of 3,570. The unit lost 921 um2 against the run on commit 682daad but
 gained 13,715 cells, because the gates of the class buffers grew by about 11,900 cells in all and

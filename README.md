@@ -131,8 +131,9 @@ Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock 
 The figures of `kd_tx_fec`, `kd_train`, `kd_stream`, `kd_tx_msgq` and `kd_crc_fix` are from earlier RTL
 and were not repeated; `kd_ll_port` was repeated for its slack only. `kd_link_tx`
 synthesized alone once missed by 55.3 ps on paths from its `i_abort` input; the abort now enters the slot
-decision a cycle late. `kd_link_rx` alone was not synthesized again after this
-round's changes of the receive unit and the LL joiner. `kd_lane` was not repeated after the
+decision a cycle late. On commit 170c83e, with the LL window at x8, it misses by 24.3 ps on paths from
+its `i_ll_valid` input into three class queues, a known issue. `kd_link_rx` on the same commit meets
+timing with +5.2 ps. `kd_lane` was not repeated after the
 change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole design was synthesized on
 commit 1d72e96 (`make synth UNIT=kd_adapter`): 1,005,386 cells with 236 register files, 157,576.4 um2 and
 +46.5 ps. Its worst path runs in the decoder, from the log register `c_log_sigma_r` of fast path 0 to the
@@ -145,13 +146,13 @@ link came after that run and have not been synthesized.
 | `kd_tx_msgq` (one class queue) | 67,116 | 15,613 and 16 `fakeregfile_32x46` | +353 ps |
 | `kd_crc_fix` | 44,566 | 26,029 | +477 ps |
 | `kd_axi_bridge` | 145,263 | 79,652 | +346 ps |
-| `kd_link_tx` | 224,556 (-55.3 ps, `i_abort` paths) | 212,391 (commit c47cf76) | +227.5 ps |
+| `kd_link_tx` | 212,391 (+227.5 ps, commit c47cf76) | 216,193 and 144 register files (commit 170c83e) | -24.3 ps (`i_ll_valid` paths) |
 | `kd_flit_packer` | 94,379 (-498 ps) | 83,893 (commit c47cf76, with the word rotation and the WRR turn) | +274.8 ps |
 | `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 31,801 and 9 register files (output stage in the RAM read register) | +335.0 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
 | `kd_rs_dec` | | 208,160 and 14 register files | +448 ps |
-| `kd_link_rx` | 397,597 (+496 ps) | 403,196 and 78 register files | +502.5 ps |
+| `kd_link_rx` | 403,196 (+502.5 ps) | 377,202 and 78 register files (commit 170c83e) | +5.2 ps |
 | `kd_tx_fec` | | 39,828 | +141 ps |
 | `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
