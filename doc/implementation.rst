@@ -144,11 +144,11 @@ Synthesis results
 Slow corner, ideal clock, before placement. Slack is the worst setup slack, and the worst path is given with
 its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``. The
 per-instance slack of ``kd_rs_dec`` was taken again with ``FROM=kd_rs_dec`` on the netlist of that run,
-because the instance breakdown was added to the report after it. The ``kd_adapter`` row is from a run on
-the RTL of commit 1d72e96. It took 1 hour 44 minutes of wall time on a shared machine, 99 minutes of it in
-the Yosys step, with at most 3.6 GB resident in one process (``/usr/bin/time -v``). The ``kd_link_tx`` and
-``kd_link_rx`` rows are from commit 170c83e, with the LL window at x8. They took 12 and 29 minutes of wall
-time with ``NUM_CORES=2``, at most 1.0 and 1.6 GB resident.
+because the instance breakdown was added to the report after it. The ``kd_link_tx``,
+``kd_link_rx`` and ``kd_adapter`` rows are from runs on the RTL of commit 170c83e, with the LL window at
+x8. On a shared machine the two units took 12 and 29 minutes of wall time with ``NUM_CORES=2``, with at
+most 1.0 and 1.6 GB resident, and the whole design 1 hour 20 minutes, 75 minutes of it in the Yosys step,
+with at most 3.7 GB resident in one process (``/usr/bin/time -v``).
 
 .. list-table::
    :header-rows: 1
@@ -179,10 +179,10 @@ time with ``NUM_CORES=2``, at most 1.0 and 1.6 GB resident.
      - +571.3
      - ``i_rst_n`` to ``o_pready`` (5)
    * - ``kd_adapter`` (whole design)
-     - 1,005,386 (236 macros)
-     - 157,576.4
-     - +46.5
-     - ``u_rs_dec/g_fast[0].u_fast/c_log_sigma_r[0]`` to ``u_rs_dec/u_flitbuf/solved_r[13]`` (35)
+     - 1,033,550 (236 macros)
+     - 161,153.2
+     - -48.6
+     - ``u_link_rx.u_crc_fix/o_slot[1]`` to ``o_llv_index[1]`` (31)
 
 The timing report also gives the worst slack of the endpoints inside each instance below the top. For the
 decoder:
@@ -214,42 +214,60 @@ For the whole design the same report gives, per unit instance:
 
    * - instance of ``kd_adapter``
      - worst slack (ps)
-   * - ``u_rs_dec``
-     - +46.5
-   * - ``u_link_tx``
-     - +87.0
-   * - registers and outputs of the top level
-     - +372.8
-   * - ``u_link_rx``
-     - +519.2
+   * - outputs and registers of the top level
+     - -48.6
    * - ``u_regs``
-     - +573.2
-   * - ``u_tx_fec``
-     - +578.4
-   * - ``u_axi_bridge``
-     - +598.1
+     - +60.9
+   * - ``u_rs_dec``
+     - +92.4
+   * - ``u_link_tx``
+     - +238.0
    * - ``u_ll_port``
-     - +836.1
+     - +366.0
+   * - ``u_link_rx``
+     - +503.0
+   * - ``u_tx_fec``
+     - +548.4
+   * - ``u_axi_bridge``
+     - +651.0
    * - ``u_lane``
-     - +865.6
+     - +810.1
    * - ``u_train``
-     - +881.2
+     - +960.1
    * - ``u_stream``
      - +1,101.7
 
 Synthesis flattened the glue of ``kd_link_tx`` into the top level and kept its eight ``kd_tx_msgq``,
-``kd_flit_packer`` and ``kd_retry``. Together they hold 216,936 cells (144 macros) and 39,445.0 um2. Those
+``kd_flit_packer`` and ``kd_retry``. Together they hold 221,280 cells (144 macros) and 39,890.3 um2. Those
 figures come from the whole design and not from a synthesis of the unit alone.
 
-All five worst paths start at bit 0 of the log register ``c_log_sigma_r`` of fast path 0 and end in the
-flit buffer of the decoder, at the solved mask (``solved_r``, +46.5 to +51.9 ps, 35 levels) and the short
-flit mask (``short_r``, +65.3 ps, 34 levels). The log sum ripples through 13 ``MAJx2`` carry cells and
-leaves the fast path 1,023 ps after the clock. The status arbiter then buffers it with a chain of six
-``BUFx2``, each driving ten loads, and an ``INVx1`` with eleven loads takes 221 ps. In the run on commit
-376249f the worst endpoint of ``u_rs_dec`` had +432.0 ps, and the decoder RTL has since gained the short idle
-flits. The worst endpoint of ``u_link_tx`` went from +217.2 to +87.0 ps, after the packer word rotation
-and the WRR turn. The report lists no path of it, because it gives only the five worst of the design.
-Hold slack before clock tree synthesis is -17.4 ps and is not used.
+The design misses the clock by 48.6 ps at 14 endpoints (-191.0 ps in all), every one an output of the LL
+verdict lanes: ``o_llv_index`` (-12.9 to -48.6 ps), ``o_llv_tag`` (-6.2 to -6.8 ps) and ``o_llv2_reason``
+(-3.1 and -5.5 ps). The worst paths start at bit 1 of the slot register of ``u_link_rx.u_crc_fix``
+(``o_slot``), which selects the entry of the joiner's slot tables for the CRC term of the cycle. Synthesis
+drives that bit through a chain of 21 buffers, each driving up to ten loads, so the last table read sees it
+1,167 ps after the clock. The verdict logic of ``kd_ll_join`` and the verdict select of ``kd_ll_port`` then
+take 290 ps, against the 1,408.1 ps that the output delay of 624.9 ps leaves. The same chain limits
+``u_regs`` (+60.9 ps, into the LL poison counter) and ``u_ll_port`` (+366.0 ps). On commit 1d72e96 the
+registers and outputs of the top level had +372.8 ps. The LL window at x8 has since added the window
+words, the second verdict and their reads to the same tables.
+
+The verdicts leave ``kd_ll_join`` and ``kd_ll_port`` without a register, because at x16 the 10 cycles from
+the last beat to the verdict are all in use (``architecture.rst``). The fix therefore belongs to the
+select: ``kd_crc_fix`` gives the joiner the slot of the next term a cycle early, from ``stage1_slot_r``,
+and the joiner registers it one-hot, or in one copy per group of tables, so that no select bit fans out
+over every entry of every table. That is not built, and the miss is listed in ``known_issues.rst``. No
+timing exception is taken.
+
+The worst endpoint of ``u_rs_dec`` has +92.4 ps, from the log register ``c_log_y1_r`` of fast path 0
+through the status arbiter to the short flit mask of the flit buffer (``short_r``). On commit 1d72e96 the
+decoder held the worst path of the design at +46.5 ps, from ``c_log_sigma_r`` to the solved mask
+(``solved_r``, 35 levels), and in the run on commit 376249f its worst endpoint had +432.0 ps, before the
+short idle flits. The worst endpoint of ``u_link_tx`` has +238.0 ps, from the tail pointer of class queue
+2 through ``kd_pack_offer`` into its ``o_offer`` register, against +87.0 ps on commit 1d72e96. Inside the
+design ``i_ll_valid`` of ``u_link_tx`` comes from a register of ``u_ll_port``, so the miss of the unit on
+its own constraints does not appear here. Hold slack before clock tree synthesis is -17.4 ps and is not
+used.
 
 The first run of the whole design missed the clock at nine endpoints in the class queues of ``u_link_tx``
 (classes 4 to 7), by 8.5 to 29.7 ps, with 1,038,944 cells. Each of those paths started at the reset input:
@@ -261,7 +279,8 @@ first cycle of reset moves nothing, and the bridges assert the valids low from t
 A second run gave +231.8 ps with 1,042,355 cells, a third, on the RTL of commit 682daad, gave +176.2 ps
 with 1,046,801 cells and 166,374.5 um2, and a fourth, on commit 376249f, gave +217.2 ps with 1,061,284 cells
 and 165,492.0 um2. Its worst path ran from the tail pointer of class queue 2 (``msg_tail_r``) through
-``kd_pack_offer`` into its ``o_offer`` register (36 levels).
+``kd_pack_offer`` into its ``o_offer`` register (36 levels). A fifth, on commit 1d72e96, gave +46.5 ps
+with 1,005,386 cells and 157,576.4 um2.
 
 The worst decoder paths start at the log registers of the fast path and end in the status register or the
 solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` alone the five worst paths start at
@@ -341,10 +360,11 @@ gained 13,715 cells, because the gates of the class buffers grew by about 11,900
 Area
 ----
 
-The two tables of this section are from ``make synth UNIT=kd_adapter`` on the RTL of commit 1d72e96, the
+The two tables of this section are from ``make synth UNIT=kd_adapter`` on the RTL of commit 170c83e, the
 run of the table above. They come from its ``synth_stat.txt``, which counts the cells of each module of the
-hierarchical netlist without those of the modules below it. The breakdowns of the receive link layer and
-of the packer further down are from the run on commit 376249f and its register names, and were not redone.
+hierarchical netlist without those of the modules below it. The breakdown of the receive link layer further down is
+from the same run. That of the packer is from the run on commit 376249f and its register names, and was not
+redone.
 Areas are in um2 at the slow corner, before placement, so they leave out clock tree, hold and repair
 buffers. Macros are counted as cells, and their area is in the row of the RAM wrapper that holds them.
 
@@ -356,60 +376,60 @@ buffers. Macros are counted as cells, and their area is in the row of the RAM wr
      - area (um2)
      - share of the design
    * - ``u_link_rx``
-     - 357,027 (78)
-     - 60,347.1
-     - 38.3%
+     - 381,331 (78)
+     - 63,637.7
+     - 39.5%
    * - ``u_link_tx``
-     - 216,936 (144)
-     - 39,445.0
-     - 25.0%
+     - 221,280 (144)
+     - 39,890.3
+     - 24.8%
    * - ``u_rs_dec``
-     - 209,362 (14)
-     - 28,158.5
-     - 17.9%
+     - 209,440 (14)
+     - 28,152.9
+     - 17.5%
    * - ``u_axi_bridge``
-     - 79,976
-     - 10,018.9
-     - 6.4%
+     - 79,381
+     - 9,913.0
+     - 6.2%
    * - ``u_lane``
-     - 60,752
-     - 7,879.0
-     - 5.0%
+     - 60,687
+     - 7,870.8
+     - 4.9%
    * - ``u_tx_fec``
-     - 39,935
-     - 5,997.7
-     - 3.8%
+     - 39,940
+     - 5,946.1
+     - 3.7%
    * - ``u_stream``
-     - 16,209
-     - 2,062.5
+     - 16,185
+     - 2,063.6
      - 1.3%
    * - ``u_train``
-     - 11,512
-     - 1,574.7
+     - 11,346
+     - 1,566.9
      - 1.0%
    * - ``u_ll_port``
-     - 6,688
-     - 1,080.6
+     - 7,297
+     - 1,131.9
      - 0.7%
    * - ``u_regs``
-     - 6,646
-     - 960.6
+     - 6,318
+     - 928.0
      - 0.6%
    * - top level
-     - 343
-     - 51.8
+     - 345
+     - 51.9
      - 0.0%
    * - whole design
-     - 1,005,386 (236)
-     - 157,576.4
+     - 1,033,550 (236)
+     - 161,153.2
      - 100%
 
-The 236 macros take 34,119.0 um2 (21.7%) at the areas of their Liberty files: 54 ``fakeregfile_128x64``
+The 236 macros take 34,119.0 um2 (21.2%) at the areas of their Liberty files: 54 ``fakeregfile_128x64``
 and 24 ``fakeregfile_32x46`` in the receive class buffers, 128 ``fakeregfile_32x46`` in the transmit class
 queues and 16 ``fakeregfile_128x64`` in the replay buffer, and 8 ``fakeregfile_64x64`` and 6
-``fakeregfile_32x46`` in the decoder. The 75,148 flip-flops take 27,391.4 um2 (17.4%). Every one is a
-``DFFHQx4`` of 0.3645 um2, more than three times a two-input gate. The run on commit 376249f had 83,460
-flip-flops.
+``fakeregfile_32x46`` in the decoder. The 78,431 flip-flops take 28,588.1 um2 (17.7%). Every one is a
+``DFFHQx4`` of 0.3645 um2, more than three times a two-input gate. The runs on commits 376249f and 1d72e96
+had 83,460 and 75,148 flip-flops.
 
 Every module of the netlist, largest total area first:
 
@@ -425,32 +445,37 @@ Every module of the netlist, largest total area first:
      - 139
      - 3 to 1,163 (1 to 16 macros)
      - 82.5 to 4,514.5
-     - 21.7%
+     - 21.2%
    * - ``kd_rx_msgbuf``
      - 8
-     - 30,825 to 34,743
-     - 3,812.8 to 4,103.1
-     - 20.0%
+     - 31,095 to 33,687
+     - 3,854.4 to 4,032.6
+     - 19.6%
    * - ``kd_tx_msgq``
      - 8
-     - 15,884 to 16,179
-     - 1,700.7 to 1,727.2
-     - 8.7%
+     - 16,046 to 16,252
+     - 1,713.3 to 1,728.5
+     - 8.5%
    * - ``kd_rs_bm``
      - 1
      - 77,376
      - 9,082.3
-     - 5.8%
+     - 5.6%
+   * - ``kd_fifo``
+     - 3
+     - 5,059 to 20,272
+     - 773.2 to 2,823.8
+     - 2.7%
    * - ``kd_rs_fast``
      - 2
-     - 18,340 to 18,470
-     - 2,071.6 to 2,084.9
+     - 18,288 to 18,329
+     - 2,066.9 to 2,068.5
      - 2.6%
    * - ``kd_rs_enc``
      - 2
-     - 13,563 to 13,566
-     - 2,051.0 to 2,055.5
-     - 2.6%
+     - 13,517 to 13,581
+     - 2,009.1 to 2,037.6
+     - 2.5%
    * - ``kd_rs_chien``
      - 1
      - 27,995
@@ -458,143 +483,138 @@ Every module of the netlist, largest total area first:
      - 2.3%
    * - ``kd_flit_packer``
      - 1
-     - 29,182
-     - 3,667.3
+     - 29,223
+     - 3,680.6
      - 2.3%
    * - ``kd_rx_unpack``
      - 1
-     - 28,673
-     - 3,439.7
+     - 28,648
+     - 3,481.1
      - 2.2%
    * - ``kd_axi_otab``
      - 2
-     - 12,980 to 13,102
-     - 1,654.0 to 1,668.1
+     - 12,928 to 13,293
+     - 1,636.9 to 1,668.2
      - 2.1%
    * - ``kd_crc32_beat``
      - 2
-     - 10,557
-     - 1,541.1
-     - 2.0%
+     - 10,593
+     - 1,549.2
+     - 1.9%
    * - ``kd_rs_forney``
      - 1
-     - 26,324
-     - 3,036.8
+     - 26,620
+     - 3,069.0
      - 1.9%
    * - ``kd_pack_beat``
      - 2
-     - 14,126 to 14,232
-     - 1,474.7 to 1,486.8
+     - 14,194 to 14,679
+     - 1,481.9 to 1,536.6
      - 1.9%
+   * - ``kd_pack_plan``
+     - 1
+     - 21,261
+     - 2,967.9
+     - 1.8%
    * - ``kd_crc_fix``
      - 1
-     - 26,064
-     - 2,946.2
-     - 1.9%
-   * - ``kd_fifo``
-     - 3
-     - 5,059 to 9,796
-     - 770.3 to 1,370.9
+     - 25,894
+     - 2,922.1
+     - 1.8%
+   * - ``kd_ll_join``
+     - 1
+     - 23,799
+     - 2,920.6
      - 1.8%
    * - ``kd_rs_syndrome``
      - 1
-     - 17,718
-     - 2,818.5
-     - 1.8%
-   * - ``kd_pack_plan``
-     - 1
-     - 18,580
-     - 2,671.7
+     - 17,539
+     - 2,787.6
      - 1.7%
    * - ``kd_axi_unpack``
      - 2
-     - 9,901 to 12,332
-     - 1,243.0 to 1,401.3
-     - 1.7%
+     - 9,901 to 11,688
+     - 1,243.0 to 1,338.5
+     - 1.6%
    * - ``kd_deskew``
      - 1
-     - 14,319
-     - 2,555.5
+     - 14,339
+     - 2,557.1
      - 1.6%
    * - ``kd_lane_rx``
      - 1
      - 21,588
      - 2,468.5
-     - 1.6%
+     - 1.5%
    * - ``kd_axi_pack``
      - 2
-     - 8,882 to 9,512
-     - 1,098.7 to 1,170.6
+     - 8,966 to 9,489
+     - 1,089.3 to 1,170.1
      - 1.4%
    * - ``kd_lane_tx``
      - 1
-     - 18,956
-     - 2,138.2
-     - 1.4%
+     - 18,935
+     - 2,135.1
+     - 1.3%
    * - ``kd_rs_flitbuf``
      - 1
-     - 11,944
-     - 1,535.1
-     - 1.0%
+     - 11,897
+     - 1,530.8
+     - 0.9%
    * - ``kd_rs_dec``
      - 1
-     - 11,178
-     - 1,499.8
-     - 1.0%
+     - 11,379
+     - 1,518.5
+     - 0.9%
    * - ``kd_rx_order``
      - 1
-     - 10,525
-     - 1,419.1
+     - 10,685
+     - 1,441.5
      - 0.9%
-   * - ``kd_ll_join``
-     - 1
-     - 10,347
-     - 1,334.8
-     - 0.8%
    * - ``kd_ll_port``
      - 1
-     - 6,688
-     - 1,080.6
+     - 7,297
+     - 1,131.9
      - 0.7%
-   * - ``kd_regs``
-     - 1
-     - 6,646
-     - 960.6
-     - 0.6%
    * - ``kd_axi_mgr``
      - 1
-     - 7,047
-     - 956.9
+     - 7,028
+     - 952.7
+     - 0.6%
+   * - ``kd_regs``
+     - 1
+     - 6,318
+     - 928.0
      - 0.6%
    * - ``kd_axi_sub``
      - 1
-     - 6,220
-     - 826.2
+     - 6,088
+     - 814.4
      - 0.5%
    * - ``kd_pack_offer``
      - 1
-     - 6,449
-     - 752.2
+     - 6,431
+     - 759.4
      - 0.5%
    * - ``kd_lane_err``
      - 1
-     - 5,889
-     - 716.8
-     - 0.5%
+     - 5,825
+     - 710.2
+     - 0.4%
    * - ``kd_stream``
      - 1
-     - 6,091
-     - 519.0
+     - 6,067
+     - 517.2
      - 0.3%
    * - ``kd_train_repair``
      - 1
-     - 3,718
-     - 497.5
+     - 3,728
+     - 504.9
      - 0.3%
    * - ``kd_train_lanes``
      - 1
-     - 3,736
-     - 473.6
+     - 3,620
+     - 463.8
      - 0.3%
    * - ``kd_retry``
      - 1
@@ -603,8 +623,8 @@ Every module of the netlist, largest total area first:
      - 0.3%
    * - ``kd_sideband``
      - 1
-     - 2,696
-     - 419.5
+     - 2,645
+     - 414.6
      - 0.3%
    * - ``kd_tx_fec``
      - 1
@@ -613,8 +633,8 @@ Every module of the netlist, largest total area first:
      - 0.2%
    * - ``kd_train``
      - 1
-     - 1,362
-     - 184.1
+     - 1,353
+     - 183.5
      - 0.1%
    * - ``kd_credit_report``
      - 1
@@ -623,8 +643,8 @@ Every module of the netlist, largest total area first:
      - 0.1%
    * - ``kd_adapter``
      - 1
-     - 343
-     - 51.8
+     - 345
+     - 51.9
      - 0.0%
 
 Synthesis flattens small modules into their parents. ``kd_link_rx``, ``kd_link_tx``, ``kd_lane``,
@@ -633,9 +653,10 @@ Synthesis flattens small modules into their parents. ``kd_link_rx``, ``kd_link_t
 What makes the receive link layer large
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the run on commit 376249f ``u_link_rx`` held 401,221 cells, 41% of the design. On commit 1d72e96, with
-the output stage of each class buffer in the read register of its RAM, it holds 357,027 cells (38.3%). Its
-parts on commit 376249f:
+In the run on commit 376249f ``u_link_rx`` held 401,221 cells, 41% of the design, and on commit 1d72e96,
+with the output stage of each class buffer in the read register of its RAM, 357,027 cells (38.3%). On
+commit 170c83e, with the LL window at x8, the refusal of flits of the previous link and the final copy
+queue of eight entries, it holds 381,331 cells and 63,637.7 um2 (39.5%). Its parts in that run:
 
 .. list-table::
    :header-rows: 1
@@ -644,53 +665,53 @@ parts on commit 376249f:
      - cells
      - flip-flops
      - area (um2)
-   * - eight class buffers (``kd_rx_msgbuf``, without output FIFO and RAM)
-     - 268,215
+   * - eight class buffers (``kd_rx_msgbuf``, without RAM)
+     - 261,346
      - 21,068
-     - 32,343.7
-   * - their output FIFOs (``kd_fifo``, two lines each)
-     - 36,320
-     - 8,360
-     - 5,803.3
+     - 31,660.7
    * - their line RAMs (``kd_ram_1r1w``, 78 macros)
      - 94
      - 0
      - 16,838.8
    * - ``kd_rx_unpack``
-     - 29,410
-     - 2,831
-     - 3,524.2
+     - 28,648
+     - 2,848
+     - 3,481.1
    * - ``kd_crc_fix``
-     - 25,868
+     - 25,894
      - 1,031
-     - 2,942.7
-   * - ``kd_ll_join`` and its final copy FIFO
-     - 20,235
-     - 3,317
-     - 2,710.8
+     - 2,922.1
+   * - ``kd_ll_join``
+     - 23,799
+     - 2,681
+     - 2,920.6
+   * - its final copy FIFO (``kd_fifo``, eight entries)
+     - 20,272
+     - 3,749
+     - 2,823.8
    * - ``kd_crc32_beat`` (raw CRC)
-     - 10,566
+     - 10,593
      - 66
-     - 1,553.4
+     - 1,549.2
    * - ``kd_rx_order``
-     - 10,513
-     - 1,689
-     - 1,418.6
+     - 10,685
+     - 1,721
+     - 1,441.5
 
-The class buffers dominate: 38,100 cells per class, 304,600 in all, 76% of the unit. Each class repeats
-the whole path from the three fragments of a beat to its line RAM, although a beat carries at most three
-fragments in all:
+The class buffers dominate: 32,680 cells per class with its RAM, 261,440 in all, 69% of the cells and 76%
+of the area of the unit. Each class repeats the whole path from the three fragments of a beat to its line
+RAM, although a beat carries at most three fragments in all:
 
-- Registers (counted in the netlist): a write queue of four 520-bit lines (``wq_r``, 2,080 flip-flops), the
-  open line (``open_line_r``, 512) and the two-line output FIFO (1,040). That is 3,632 flip-flops per class
-  and 29,056 in the unit, 76% of its flip-flops and 10,591 um2.
+- Registers (counted in the netlist): a write queue of four 520-bit lines (``wq_r``, 2,080 flip-flops) and
+  the open line (``open_line_r``, 512), of the 2,635 flip-flops of a class (2,629 in the two classes of 32
+  lines). That is 21,068 flip-flops in the unit, 64% of its flip-flops and 7,679.3 um2.
 - Selects (estimated from the RTL and the cell mix, because the mapped gates carry no register names):
   the pick of up to two of the three fragments (two 512-bit three-way selects), two chained merges into the
   open line, three 520-bit write lanes from four candidates, the input select of each write queue bit, the
   four-way read select towards the RAM and the select of the direct write that bypasses the queue.
-  Together with 3,872 buffers for their fan-out they make the 30,400 gates of each ``kd_rx_msgbuf``
-  beyond its registers. The cell mix is led by ``AO21x1`` (5,188), ``OA21x2`` (3,118), ``OA211x2``
-  (2,278) and ``AND2x2`` (2,072).
+  Together with 3,739 to 4,256 buffers for their fan-out they make the 30,000 gates of each
+  ``kd_rx_msgbuf`` beyond its registers. In class 0 the cell mix is led by ``AO21x1`` (4,143), ``OA21x2``
+  (2,827), ``OA211x2`` (2,475) and ``AND2x2`` (1,995).
 
 Cutting the write queue from six lines to four removed 1,040 flip-flops per class, but the gates of a class
 buffer grew by about 1,500, so a class is now about 270 um2 smaller and has more cells than before.
@@ -698,15 +719,17 @@ buffer grew by about 1,500, so a class is now about 270 um2 smaller and has more
 ``kd_rx_unpack`` carries the beat through two pipeline stages (``b_beat_r``, ``c_beat_r``, 1,024
 flip-flops) and registers three fragments rotated to their line position (``o_frag_data``, 1,536), after
 three 16-word rotators. ``kd_crc_fix`` looks up its 256-entry, 32-bit correction table eight times per
-cycle in logic. The final copy FIFO of ``kd_ll_join`` holds four 466-bit entries (1,864 flip-flops).
-``kd_rx_order`` holds 1,689 flip-flops, among them its own copy of the raw headers and CRC differences.
+cycle in logic. ``kd_ll_join`` keeps the raw window words 32 and 33 of every decoder
+slot (``win_r``, 1,024 flip-flops), and its final copy FIFO holds eight 466-bit entries (3,728 flip-flops).
+``kd_rx_order`` holds 1,721 flip-flops, among them its own copy of the raw headers and CRC differences.
 
 What makes the flit packer large
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In the run on commit 376249f ``u_link_tx.u_packer`` held 96,182 cells (11,448.3 um2, 6.9% of the design).
-On commit 1d72e96, with the word rotation, it holds 83,752 cells (10,218.0 um2, 6.5%), of which 29,182 are
-in ``kd_flit_packer`` itself. Its parts on commit 376249f:
+On commit 1d72e96, with the word rotation, it held 83,752 cells (10,218.0 um2, 6.5%), and on commit
+170c83e, with the LL window at x8, it holds 86,971 cells (10,591.7 um2, 6.6%), of which 29,223 are in
+``kd_flit_packer`` itself. Its parts on commit 376249f:
 
 .. list-table::
    :header-rows: 1
@@ -840,9 +863,9 @@ Gate-level results
      - ``o_beat_valid``
      - known; the three qualified data outputs hold X
    * - ``kd_adapter``
-     - ``make synth UNIT=kd_adapter`` on commit 1d72e96
-     - the 21 valid, ready, response, interrupt and link outputs and ``o_phy_tx_data``
-     - known in all 1,452 samples; 2,574 samples of the qualified data outputs hold X
+     - ``make synth UNIT=kd_adapter`` on commit 170c83e
+     - the 22 valid, ready, response, interrupt and link outputs and ``o_phy_tx_data``
+     - known in all 1,518 samples; 2,838 samples of the qualified data outputs hold X
 
 Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
 was passed with ``KD_NETLIST``. The outputs that the check treats as data are listed with a reason each in
@@ -851,7 +874,11 @@ was passed with ``KD_NETLIST``. The outputs that the check treats as data are li
 The reset check of the whole design needs more than 9.5 GB of virtual memory in Icarus. It ran out of
 memory under limits of 5 and 9.5 GB and passed under 14 GB on the netlist of commit 682daad. On the netlist
 of commit 1d72e96 it passed in 4 minutes 38 seconds with no limit, and the Icarus compiler reached 10.0 GB
-resident (``/usr/bin/time -v``).
+resident (``/usr/bin/time -v``). On the netlist of commit 170c83e the first run failed: the four fields of
+the window verdict lane (``o_llv2_index``, ``o_llv2_tag``, ``o_llv2_commit``, ``o_llv2_reason``) were
+unknown from the last two reset cycles on, because ``syn/gatesim_data.txt`` did not yet list them beside
+those of the first lane. They are loaded only with ``o_llv2_valid``, which was known in every sample, and
+are now listed with that reason. The second run passed in 4 minutes at 10.1 GB resident.
 
 Tests on a netlist
 ------------------

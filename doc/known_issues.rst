@@ -50,6 +50,16 @@ Failing tests and missed targets
        turn decision at the slot, and is not built. The debt that each of them carries out of a stall is
        limited to one quantum, so after the stall the shares follow the weights again
        (``link_tx_wrr_stall``).
+   * - Setup of the whole design
+     - ``make synth UNIT=kd_adapter`` on commit 170c83e misses the clock by 48.6 ps at 14 endpoints, the
+       outputs ``o_llv_index``, ``o_llv_tag`` and ``o_llv2_reason`` of the LL verdict lanes (-191.0 ps in
+       all, 1,033,550 cells, 161,153.2 um2). Each path starts at bit 1 of the slot register ``o_slot`` of
+       ``u_link_rx.u_crc_fix``, which selects the slot table entries of ``kd_ll_join``. Synthesis buffers
+       that bit through a chain of 21 buffers before the table reads, and the verdict then passes the
+       joiner and the verdict select of ``kd_ll_port`` without a register, because the verdict budget is
+       used in full at x16. The worst path has 31 levels. The fix to build is in the RTL: the joiner takes the slot of the
+       next term a cycle early from ``kd_crc_fix`` and registers it one-hot or in copies, so that no
+       select bit fans out over every table entry. No timing exception is taken.
    * - ``kd_link_tx`` on its own constraints
      - ``make synth UNIT=kd_link_tx`` on commit 170c83e, with the LL window at x8, misses setup by 24.3 ps
        (216,193 cells with 144 register files, 39,495.2 um2). Three endpoints fail, bit 5 of ``rem0_r`` in
@@ -61,7 +71,8 @@ Failing tests and missed targets
        selects it with the enable at its registers. That is not built. Commit c47cf76, before the window,
        met setup with +227.5 ps (212,391 cells, 39,062.4 um2). Hold before placement is -17.4 ps on a
        register of ``kd_credit_report`` fed straight from an input port, which the hold repair of a layout
-       must cover.
+       must cover. Inside the whole design on the same commit ``i_ll_valid`` comes from a register of
+       ``kd_ll_port``, and the worst endpoint of ``u_link_tx`` has +238.0 ps.
    * - Layout
      - ``make pnr`` passes for ``kd_regs``, ``kd_ll_port`` (commit 376249f), ``kd_credit_report``,
        ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream`` (second attempt, commit cf8b963,

@@ -135,11 +135,12 @@ decision a cycle late. On commit 170c83e, with the LL window at x8, it misses by
 its `i_ll_valid` input into three class queues, a known issue. `kd_link_rx` on the same commit meets
 timing with +5.2 ps. `kd_lane` was not repeated after the
 change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole design was synthesized on
-commit 1d72e96 (`make synth UNIT=kd_adapter`): 1,005,386 cells with 236 register files, 157,576.4 um2 and
-+46.5 ps. Its worst path runs in the decoder, from the log register `c_log_sigma_r` of fast path 0 to the
-solved mask of the flit buffer (35 levels). Its area per module and the cuts we propose are in
-`doc/implementation.rst`. The LL window at x8, the WRR debt limit and the refusal of flits of the previous
-link came after that run and have not been synthesized.
+commit 170c83e (`make synth UNIT=kd_adapter`), with the LL window at x8, the WRR debt limit and the refusal
+of flits of the previous link: 1,033,550 cells with 236 register files and 161,153.2 um2. It misses the
+clock by 48.6 ps, a known issue. The worst path runs from the slot register of the CRC correction
+(`u_link_rx.u_crc_fix`) through the slot table reads of the LL joiner and the verdict select of the LL port
+to the output `o_llv_index` (31 levels). Its area per module and the cuts we propose are in
+`doc/implementation.rst`.
 
 | unit | cells before | cells now | worst setup slack now |
 | --- | --- | --- | --- |
@@ -157,7 +158,7 @@ link came after that run and have not been synthesized.
 | `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
 | `kd_regs` | | 6,333 | +571 ps |
-| whole design, `kd_adapter` | 1,038,944 (-29.7 ps, reset input paths) | 1,005,386 and 236 register files (commit 1d72e96) | +46.5 ps |
+| whole design, `kd_adapter` | 1,005,386 (+46.5 ps, commit 1d72e96) | 1,033,550 and 236 register files (commit 170c83e) | -48.6 ps (`o_llv_index` paths) |
 
 Layout (`make pnr UNIT=<unit>`, stock OpenROAD flow through routing) takes every unit of up to about 60,000
 cells whole (`kd_regs`, `kd_ll_port`, `kd_train`, `kd_stream`, `kd_tx_fec`) and `kd_lane`, `kd_axi_bridge`,
@@ -183,6 +184,7 @@ this flow, and the other sub-modules have not been run. The LL window at x8 chan
 `kd_regs` after their layouts, which have not been repeated.
 
 `make gatesim` passes its reset check on the netlists of
-`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the whole design on commit 1d72e96; `make netsim` passes `regs_apb`, `fec_tx` and the three decoder tests on the netlists of `kd_regs`,
+`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the whole design on commit 170c83e, the last after the four
+fields of the window verdict lane were added to the data outputs of `syn/gatesim_data.txt`; `make netsim` passes `regs_apb`, `fec_tx` and the three decoder tests on the netlists of `kd_regs`,
 `kd_tx_fec` and `kd_rs_dec`, and `e2e_basic`, `fec16_storm.req` and `mode_walk.req` with the `kd_tx_fec` or
 `kd_regs` netlist in both adapters. No test has passed on the whole-design netlist, a miss after two attempts: the flat Verilator build of `e2e_basic` was stopped after 28 minutes at 10.6 GiB, and the build in hierarchical blocks (`NETSIM_BLOCKS=5000`) after seven minutes, because each block read the whole netlist (see `doc/implementation.rst`).
