@@ -855,9 +855,9 @@ Gate-level results
      - ``o_status_valid``, ``o_beat_valid``, ``o_idle``
      - known; the four qualified data outputs hold X until a flit arrives
    * - ``kd_link_rx``
-     - ``make synth UNIT=kd_link_rx``
-     - the 15 valid, event, local ack, freed count and idle outputs
-     - known; the 15 qualified data outputs hold X
+     - ``make synth UNIT=kd_link_rx`` on commit 170c83e
+     - the 17 valid, event, local ack, freed count, idle and drained outputs
+     - known in all 1,122 samples; the 18 qualified data outputs hold X
    * - ``kd_tx_fec``
      - synthesis step of ``make pnr UNIT=kd_tx_fec``
      - ``o_beat_valid``

@@ -184,7 +184,7 @@ this flow, and the other sub-modules have not been run. The LL window at x8 chan
 `kd_regs` after their layouts, which have not been repeated.
 
 `make gatesim` passes its reset check on the netlists of
-`kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the whole design on commit 170c83e, the last after the four
-fields of the window verdict lane were added to the data outputs of `syn/gatesim_data.txt`; `make netsim` passes `regs_apb`, `fec_tx` and the three decoder tests on the netlists of `kd_regs`,
+`kd_regs`, `kd_rs_dec` and `kd_tx_fec`, and on those of `kd_link_rx` and the whole design on commit 170c83e,
+once the fields of the window verdict lane were listed as data outputs in `syn/gatesim_data.txt`; `make netsim` passes `regs_apb`, `fec_tx` and the three decoder tests on the netlists of `kd_regs`,
 `kd_tx_fec` and `kd_rs_dec`, and `e2e_basic`, `fec16_storm.req` and `mode_walk.req` with the `kd_tx_fec` or
 `kd_regs` netlist in both adapters. No test has passed on the whole-design netlist, a miss after two attempts: the flat Verilator build of `e2e_basic` was stopped after 28 minutes at 10.6 GiB, and the build in hierarchical blocks (`NETSIM_BLOCKS=5000`) after seven minutes, because each block read the whole netlist (see `doc/implementation.rst`).
