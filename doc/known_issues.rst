@@ -57,15 +57,15 @@ Failing tests and missed targets
        ``u_link_rx.u_crc_fix``, which selects the slot table entries of ``kd_ll_join``. Synthesis buffers
        that bit through a chain of 21 buffers before the table reads, and the verdict then passes the
        joiner and the verdict select of ``kd_ll_port`` without a register, because the verdict budget is
-       used in full at x16. The worst path has 31 levels. The fix to build is in the RTL: the joiner takes the slot of the
-       next term a cycle early from ``kd_crc_fix`` and registers it one-hot or in copies, so that no
-       select bit fans out over every table entry. No timing exception is taken.
+       used in full at x16. The worst path has 31 levels. The fix to build is in the RTL: the joiner
+       takes the slot of the next term a cycle early from ``kd_crc_fix`` and registers it one-hot or in
+       copies, so that no select bit fans out over every table entry. No timing exception is taken.
    * - ``kd_link_tx`` on its own constraints
      - ``make synth UNIT=kd_link_tx`` on commit 170c83e, with the LL window at x8, misses setup by 24.3 ps
        (216,193 cells with 144 register files, 39,495.2 um2). Three endpoints fail, bit 5 of ``rem0_r`` in
        class queues 3, 1 and 2 (-24.3, -19.6 and -19.6 ps, 32 levels). Each path starts at ``i_ll_valid``
        at its port delay of 624.9 ps and runs through the slot decision of the packer, which gates every
-       class queue take with it, so the gate reaches the queues through six buffers and then the line
+       class queue take with it, so the gate reaches the queues through seven buffers and then the line
        compare and the subtraction that give ``rem0_r``. The fix is to be made in the RTL: the packer gives
        the take of the plan and its enable apart, and each queue computes its next state from the take and
        selects it with the enable at its registers. That is not built. Commit c47cf76, before the window,
