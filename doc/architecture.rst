@@ -115,8 +115,10 @@ Receive path
    values, taken from a constant table by position, so the CRC verdict does not wait for corrected beats.
    ``kd_crc_fix`` has eight table look-ups, shared in time. A status with at most four errors per codeword
    takes one pass and its term two cycles. A heavier status takes a second pass in a later free cycle, and
-   single-pass statuses go ahead of it, so the fast path keeps its two cycles. The decoder holds the beats
-   of such a flit two more cycles, so that its term is in before the unpacker needs the flit's verdict.
+   single-pass statuses go ahead of it, so the fast path keeps its two cycles. The decoder leaves one of
+   the two cycles after such a status without a status, so its term comes 3 or 4 cycles after it. The
+   decoder holds the beats of such a flit two more cycles, so that its term is in before the unpacker
+   needs the flit's verdict.
 5. ``kd_rx_order`` decides the flits in slot order as their CRC terms arrive. It keeps the header of every
    flit, corrected with the status error list, so a flit whose CRC passes gives its ack and credit update
    to the transmit side one cycle after its term, without waiting for its corrected beats. The same step
@@ -129,6 +131,25 @@ Receive path
    its line until the next read and is the only output stage towards the bridge. A class buffer reads
    its RAM when that register is empty or its line leaves in the same cycle.
 7. LL verdicts leave per flit as soon as the flit's status and CRC term are known.
+
+Decoder statuses
+----------------
+
+The decoder gives at most one status per cycle. A fast-path status leaves in the cycle after its verdict
+and always goes first. A status without FEC or from the slow path that meets it waits in a holding register
+of its own, and a slow status also waits for a status without FEC. A status with more than four
+corrections in a codeword can need two passes of the look-ups in ``kd_crc_fix``, where single-pass statuses
+go ahead of its second pass. In the two cycles after such a status the decoder therefore gives at most one
+status, and never another status with more than four corrections in a codeword. A status without FEC or
+from the slow path waits in the first of those cycles when a fast verdict is due in the second, and in the
+second when the first carried a status. A fast verdict is known to be due from the syndromes, three cycles
+ahead.
+
+The CRC term of a single-pass status comes 2 cycles after the status, and that of a two-pass status 3 or
+4 cycles after it. The assertions ``a_crc_term_bound`` and ``a_two_pass_apart`` of ``kd_rs_dec`` check the
+status rule in every simulation, and ``tb_rs_dec`` checks the bound on the terms of a ``kd_crc_fix`` fed
+with the decoder's own statuses. In ``tb_rs_dec`` on seeds 1 to 3 a status without FEC left at most 3
+cycles after its last beat (2 without the rule), and the slow path stayed within its budget of 22.
 
 Decoder output
 --------------
@@ -236,7 +257,7 @@ Latency budgets
      - 10 (specification): lanes 3, syndromes 1, fast path 4, CRC term and verdict 2
    * - same, any correctable pattern
      - 40 (specification); internal budget 28: lanes 3, syndromes 1, BM 8, Chien 2, Forney 3, CRC and
-       verdict 3 (6 when the CRC term takes two passes), slack 8 (5)
+       verdict 3 (5 when the CRC term takes two passes), slack 8 (6)
    * - decoder, last beat in to status
      - 5 on the fast path and without FEC, 22 for any correctable pattern
    * - decoder, status to first beat out

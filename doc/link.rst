@@ -56,7 +56,7 @@ at bring-up and after a retrain.
 A receiver that has lost the boundary (a slipped lane word, a missed mode switch, or a peer that stopped
 sending flits) sees only failing flits. The lane layer judges every flit: it fails when the decoder finds
 it uncorrectable, or when its CRC fails after correction. The link receiver reports a failed CRC 3 cycles
-after the flit's decoder status, or up to 6 cycles when the CRC correction term takes two passes, and a
+after the flit's decoder status, or up to 5 cycles when the CRC correction term takes two passes, and a
 later flit's report can then come first. The lane layer judges every flit 6 cycles after its status and
 gives each failed CRC to the oldest clean flit that is at least 3 cycles old and has not failed yet, so the
 runs count every failure, although two close flits can swap places in them. The alignment counts as lost

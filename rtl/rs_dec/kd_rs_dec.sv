@@ -393,6 +393,13 @@ module kd_rs_dec
   // STATUS ARBITER
   // The fast path always wins so that it keeps its latency. A flit without FEC or a slow
   // flit that loses waits one or two cycles in its own holding register.
+  // kd_crc_fix serves single-pass statuses ahead of the second pass of a two-pass status, so
+  // one of the two cycles after a two-pass status must stay free to keep its CRC term within 4
+  // cycles. The other statuses wait in the first cycle when a fast verdict is due in the second,
+  // and in the second when the first carried a status.
+  logic [1:0] fast_ahead_r;  // syndromes one and two cycles ago
+  logic [LATE_CYCLES-1:0] late_valid_r;
+  logic hold_after_late;
   logic off_pend_r;
   logic slow_pend_r;
   kd_dec_status_t off_pend_status_r;
@@ -417,9 +424,18 @@ module kd_rs_dec
   assign slow_pick = slow_pend_r ? slow_pend_status_r : slow_status;
   assign off_pick_kind = off_pend_r ? off_pend_kind_r : syn_info.kind;
   assign slow_pick_kind = slow_pend_r ? slow_pend_kind_r : slow_info.kind;
-  assign grant_off = off_any && !fast_hit;
-  assign grant_slow = slow_any && !fast_hit && !off_any;
-  assign status_valid_nxt = fast_hit || off_any || slow_any;
+  assign hold_after_late = (late_valid_r[0] && fast_ahead_r[1]) || (late_valid_r[1] && o_status_valid);
+  assign grant_off = off_any && !fast_hit && !hold_after_late;
+  assign grant_slow = slow_any && !fast_hit && !off_any && !hold_after_late;
+  assign status_valid_nxt = fast_hit || ((off_any || slow_any) && !hold_after_late);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fast_ahead_r <= '0;
+    end else begin
+      fast_ahead_r <= {fast_ahead_r[0], syn_valid};
+    end
+  end
 
   always_comb begin
     if (fast_hit) begin
@@ -486,7 +502,6 @@ module kd_rs_dec
   logic [RX_SLOT_W-1:0] head_slot;
   logic buffer_reading;
   logic status_late;
-  logic [LATE_CYCLES-1:0] late_valid_r;
   logic [LATE_CYCLES-1:0][RX_SLOT_W-1:0] late_slot_r;
   logic [SLOTS-1:0] release_mask;
 
@@ -567,6 +582,16 @@ module kd_rs_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) off_pend_r |-> !off_done_r);
   a_slow_pend_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slow_pend_r |-> !slow_fresh);
+  // A fast verdict is never due without the warning that holds the other statuses
+  a_fast_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fast_ahead_r[1] |=> !fast_valid[0]);
+  // A two-pass CRC term comes 3 cycles after its status and one later for each status in the
+  // next two cycles, so these two keep every term within 4 cycles
+  a_crc_term_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_valid_r[0] ##1 o_status_valid |=> !o_status_valid);
+  a_two_pass_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_valid_r[0] |=> !late_valid_r[0]);
   a_slow_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fy_valid && !fy_tag.cw |-> ##2 fy_valid && fy_tag.cw);
