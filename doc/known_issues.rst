@@ -28,13 +28,12 @@ Failing tests and missed targets
        the flit decision with the line rotation). The excess lies in those stages and in the 2 cycles for
        which the decoder holds the beats of a two-pass flit. The stage printout is in
        ``dv/tb/tb_credit_loop.svh``.
-   * - ``rs_dec_switch``
-     - A two-pass decoder status followed one cycle later by a fast status and one more cycle later by a
-       status without FEC gives a CRC term 5 cycles after its status, against the 4 that ``tb_rs_dec``
-       allows. The pair comes at a switch from 16 parity to FEC off. On seed 1 this happened in 5 of the 140
-       two-pass statuses, each behind a flit cut by a flush after the slow one, which moves the phase of
-       the flits behind it. In the same sweep without cut flits no term took more than 3 cycles. The
-       receive unit judges a two-pass flit 6 cycles after its status, so the term is still in time there.
+   * - ``rs_dec_reset`` on seed 3
+     - The testbench asks for a flush together with a beat other than the last once more than two flits
+       are cut, and it gives such a flush only to every other cut flit, when that flit was cut before beat
+       3. The vectors of seed 3 cut three flits, after 2, 3 and 3 beats, so the stimulus check fails with
+       every check of the decoder passing. The outcome depends on the generated vectors alone. ``make
+       test`` runs seed 1, where the test passes, so the test is not in ``dv/known_failures.list``.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 18 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
@@ -176,13 +175,14 @@ Weaknesses found by reasoning or probes
    * - Verdict latency under status bursts
      - With another random stream, ``link_rx_random`` gave a verdict 7 cycles after its status (the unit
        test allows 6) when back-to-back statuses from the decoder model queued a two-pass CRC term in
-       ``kd_crc_fix``. The four ``rs_dec`` tests feed a real ``kd_crc_fix`` with the decoder's own statuses
-       and fail on a term more than 4 cycles after its status. On seed 1 the worst term came 4 cycles after
-       its status in ``rs_dec_rand``, ``rs_dec_directed`` and ``rs_dec_reset``, and 5 cycles in
-       ``rs_dec_switch`` (listed above). The arbiter puts a slow status behind a fast or unprotected status
-       of the same cycle, so a two-pass term waits only for the single-pass statuses of the next two
-       cycles. No proof bounds the term. The in-order flit decisions of ``kd_rx_order`` rely on a term at most 2 cycles
-       after the first corrected beat of its flit, which the assertion ``a_decision_ready`` of ``kd_rx_unpack`` checks in every run.
+       ``kd_crc_fix``. That model does not keep the status rule of the real decoder
+       (``architecture.rst``), which leaves one of the two cycles after a two-pass status free and so
+       bounds every term by 4 cycles. The four ``rs_dec`` tests feed a real ``kd_crc_fix`` with the
+       decoder's own statuses and fail on a term more than 4 cycles after its status. On seeds 1 to 3 the
+       worst term came 3 or 4 cycles after its status. The rule is checked by assertions in simulation, and
+       no proof covers it or the term bound. The in-order flit decisions of ``kd_rx_order`` rely on a term
+       at most 2 cycles after the first corrected beat of its flit, which the assertion
+       ``a_decision_ready`` of ``kd_rx_unpack`` checks in every run.
    * - Flit 0 boundary
      - The receiver opens flit 0 in the first cycle in which one half of the active lanes carries no end
        word. A data word of flit 0 that passes for an end word in both halves at once still delays the

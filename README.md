@@ -95,6 +95,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
 | decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
 | decoder last beat in to last corrected beat out | 26 cycles | 29 (budget) | `make test TEST=rs_dec_directed` |
+| CRC term after a two-pass decoder status, real `kd_crc_fix` fed by the decoder | 4 cycles | 4 (budget) | `make test TEST=rs_dec_switch` |
 | receive pins to raw beat 0 at x16 | 3 cycles | 3 (budget) | `make test TEST=lane_train_bringup` |
 | peer held in reset to local link-down | 1,810 to 2,048 cycles | 2,048 + sideband delay + 4 (`link.rst`) | `make test TEST=lane_train_peer_reset` |
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.76% | 97% | `make test TEST=link_tx_packer_1ch` |
