@@ -139,7 +139,11 @@ commit 1d72e96 (`make synth UNIT=kd_adapter`): 1,005,386 cells with 236 register
 +46.5 ps. Its worst path runs in the decoder, from the log register `c_log_sigma_r` of fast path 0 to the
 solved mask of the flit buffer (35 levels). Its area per module and the cuts we propose are in
 `doc/implementation.rst`. The LL window at x8, the WRR debt limit and the refusal of flits of the previous
-link came after that run and have not been synthesized.
+link came after that run and have not been synthesized. `kd_rs_dec` alone gave +115.3 ps on commit
+170c83e and +7.6 ps on commit 45a2fe0, which holds back a status for a cycle after a two-pass status. Both
+worst paths run from a log register of fast path 1 to the short flit mask of the flit buffer (37 and 36
+levels). In the two timing reports the part after the fast path output takes 960.1 and 958.7 ps, so the
+loss lies in the mapping of the fast path itself, whose RTL did not change.
 
 | unit | cells before | cells now | worst setup slack now |
 | --- | --- | --- | --- |
@@ -151,7 +155,7 @@ link came after that run and have not been synthesized.
 | `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 31,801 and 9 register files (output stage in the RAM read register) | +335.0 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
-| `kd_rs_dec` | | 208,160 and 14 register files | +448 ps |
+| `kd_rs_dec` | 208,160 and 14 register files (+448 ps, earlier RTL) | 208,942 and 14 register files (commit 45a2fe0) | +7.6 ps |
 | `kd_link_rx` | 397,597 (+496 ps) | 403,196 and 78 register files | +502.5 ps |
 | `kd_tx_fec` | | 39,828 | +141 ps |
 | `kd_lane` | | 61,260 | +591 ps |
