@@ -98,6 +98,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | decoder status after the last beat, up to 2 errors per codeword | 5 cycles | 5 (budget) | `make test TEST=rs_dec_directed` |
 | decoder status after the last beat, any correctable pattern | 19 cycles | 22 (budget) | `make test TEST=rs_dec_directed` |
 | decoder last beat in to last corrected beat out | 26 cycles | 29 (budget) | `make test TEST=rs_dec_directed` |
+| CRC term after a two-pass decoder status, real `kd_crc_fix` fed by the decoder | 4 cycles | 4 (budget) | `make test TEST=rs_dec_switch` |
 | receive pins to raw beat 0 at x16 | 3 cycles | 3 (budget) | `make test TEST=lane_train_bringup` |
 | peer held in reset to local link-down | 1,810 to 2,048 cycles | 2,048 + sideband delay + 4 (`link.rst`) | `make test TEST=lane_train_peer_reset` |
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.76% | 97% | `make test TEST=link_tx_packer_1ch` |
@@ -144,6 +145,11 @@ clock by 48.6 ps, a known issue. The worst path runs from the slot register of t
 (`u_link_rx.u_crc_fix`) through the slot table reads of the LL joiner and the verdict select of the LL port
 to the output `o_llv_index` (31 levels). Its area per module and the cuts we propose are in
 `doc/implementation.rst`.
+`kd_rs_dec` alone gave +115.3 ps on commit
+170c83e and +7.6 ps on commit 45a2fe0, which holds back a status for a cycle after a two-pass status. Both
+worst paths run from a log register of fast path 1 to the short flit mask of the flit buffer (37 and 36
+levels). In the two timing reports the part after the fast path output takes 960.1 and 958.7 ps, so the
+loss lies in the mapping of the fast path itself, whose RTL did not change.
 
 | unit | cells before | cells now | worst setup slack now |
 | --- | --- | --- | --- |
@@ -155,7 +161,7 @@ to the output `o_llv_index` (31 levels). Its area per module and the cuts we pro
 | `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 31,801 and 9 register files (output stage in the RAM read register) | +335.0 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
-| `kd_rs_dec` | | 208,160 and 14 register files | +448 ps |
+| `kd_rs_dec` | 208,160 and 14 register files (+448 ps, earlier RTL) | 208,942 and 14 register files (commit 45a2fe0) | +7.6 ps |
 | `kd_link_rx` | 403,196 (+502.5 ps) | 377,202 and 78 register files (commit 170c83e) | +5.2 ps |
 | `kd_tx_fec` | | 39,828 | +141 ps |
 | `kd_lane` | | 61,260 | +591 ps |
