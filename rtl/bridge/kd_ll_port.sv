@@ -508,6 +508,16 @@ module kd_ll_port
   a_fc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_fc_valid && !o_fc_ready |=> i_fc_valid);
+  // Taps come at least four cycles apart, so a final copy without a poison verdict starts by its
+  // fourth cycle. The depth of the final copy queue in kd_ll_join rests on this.
+  logic [1:0] final_wait_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_fc_valid || i_fc_hidden || o_fc_ready) final_wait_r <= '0;
+    else if (final_wait_r != 2'd3) final_wait_r <= final_wait_r + 1'b1;
+  end
+  a_final_within_four :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_fc_valid && !i_fc_hidden && (final_wait_r == 2'd3) |-> o_fc_ready);
 `endif
 
 endmodule

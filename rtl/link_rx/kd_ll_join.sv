@@ -129,12 +129,15 @@ module kd_ll_join
   logic cut;
 
   // Delivered message numbers: the highest, and a map of it and the 31 below
-  logic window_valid_r;
-  kd_ll_num_t window_high_r;
-  logic [LL_WINDOW-1:0] window_map_r;
-  logic window_valid_nxt;
-  kd_ll_num_t window_high_nxt;
-  logic [LL_WINDOW-1:0] window_map_nxt;
+  typedef struct packed {
+    logic                 valid;
+    kd_ll_num_t           high;
+    logic [LL_WINDOW-1:0] map;
+  } window_t;
+
+  window_t window_r;
+  window_t window_mid;  // after the beat 0 check
+  window_t window_nxt;
 
   slot_t raw_slot_r;
   slot_t crc_slot_r;
@@ -157,9 +160,6 @@ module kd_ll_join
   hdr_low_t join_hdr;
   logic join_has_ll;  // corrected header carries an LL message
   kd_ll_num_t join_number;
-  kd_ll_num_t join_behind;  // H - n
-  kd_ll_num_t join_ahead;  // n - H
-  logic join_in_window;
   logic join_repeat;
   logic join_stale;
   logic join_deliver;
@@ -177,16 +177,10 @@ module kd_ll_join
   kd_ll_desc_t join_win_desc;
   // verilator lint_on UNUSEDSIGNAL
   kd_ll_num_t join_number2;
-  kd_ll_num_t join_behind2;
-  kd_ll_num_t join_ahead2;
-  logic join_in_window2;
   logic join_repeat2;
   logic join_deliver2;
   kd_llv_reason_e join_reason2;
   kd_ll_meta_t join_ll2;
-  logic window_valid_mid;
-  kd_ll_num_t window_high_mid;
-  logic [LL_WINDOW-1:0] window_map_mid;
 
   // Event registers
   logic evt_crc_fail_r;
@@ -286,6 +280,34 @@ module kd_ll_join
     status_hdr = raw_hdr_r[i_status.slot] ^ hdr_low_t'(status_hdr_flip[$bits(hdr_low_t)-1:0]);
   end
 
+  // WINDOW RULE
+  // A number less than 32 behind H marks its bit. Any other number becomes H, and the map moves up by
+  // the distance, or restarts when the number is 32 or more away in either direction.
+  function automatic logic window_holds(window_t window, kd_ll_num_t number);
+    kd_ll_num_t behind;
+    behind = window.high - number;
+    return window.valid && (behind < kd_ll_num_t'(LL_WINDOW)) && window.map[behind[WINDOW_IDX_W-1:0]];
+  endfunction
+
+  function automatic window_t window_deliver(window_t window, kd_ll_num_t number);
+    kd_ll_num_t behind;
+    kd_ll_num_t ahead;
+    window_t result;
+    behind = window.high - number;
+    ahead = number - window.high;
+    result = window;
+    result.valid = 1'b1;
+    if (window.valid && (behind < kd_ll_num_t'(LL_WINDOW))) begin
+      result.map[behind[WINDOW_IDX_W-1:0]] = 1'b1;
+    end else begin
+      result.high = number;
+      if (window.valid && (ahead < kd_ll_num_t'(LL_WINDOW)))
+        result.map = (window.map << ahead[WINDOW_IDX_W-1:0]) | LL_WINDOW'(1);
+      else result.map = LL_WINDOW'(1);
+    end
+    return result;
+  endfunction
+
   // VERDICT
   // A message number already in the window is a repeat: the flit was read twice whole. A flit of the
   // previous link joined after link-up is refused, because its number belongs to the old window.
@@ -293,10 +315,7 @@ module kd_ll_join
   assign join_hdr = hdr_r[join_slot];
   assign join_has_ll = join_hdr.ll && (join_hdr.ftype != FT_CONTROL);
   assign join_number = number_r[join_slot];
-  assign join_behind = window_high_r - join_number;
-  assign join_ahead = join_number - window_high_r;
-  assign join_in_window = window_valid_r && (join_behind < kd_ll_num_t'(LL_WINDOW));
-  assign join_repeat = join_has_ll && join_in_window && window_map_r[join_behind[WINDOW_IDX_W-1:0]];
+  assign join_repeat = join_has_ll && window_holds(window_r, join_number);
   assign join_stale = stale_r[join_slot];
   assign join_deliver = join_valid && join_pass && join_has_ll && !join_repeat && !join_stale;
 
@@ -308,26 +327,9 @@ module kd_ll_join
   end
 
   // DELIVERED WINDOW
-  // Read and written in the cycle of the join, so the next verdict sees this one. A number
-  // behind H inside the window marks its bit. Any other new number becomes H, and the map moves up
-  // by the distance, or restarts when the number is 32 or more away in either direction. The
-  // message of an x8 window is checked after the one of beat 0, against the window that check left.
-  always_comb begin
-    window_valid_mid = window_valid_r;
-    window_high_mid  = window_high_r;
-    window_map_mid   = window_map_r;
-    if (join_deliver) begin
-      window_valid_mid = 1'b1;
-      if (join_in_window) begin
-        window_map_mid[join_behind[WINDOW_IDX_W-1:0]] = 1'b1;
-      end else begin
-        window_high_mid = join_number;
-        if (window_valid_r && (join_ahead < kd_ll_num_t'(LL_WINDOW)))
-          window_map_mid = (window_map_r << join_ahead[WINDOW_IDX_W-1:0]) | LL_WINDOW'(1);
-        else window_map_mid = LL_WINDOW'(1);
-      end
-    end
-  end
+  // Read and written in the cycle of the join, so the next verdict sees this one. The message of an
+  // x8 window is checked after the one of beat 0, against the window that check left.
+  assign window_mid = join_deliver ? window_deliver(window_r, join_number) : window_r;
 
   assign join_ll2 = ll2_r[join_slot];
   assign join_win_hdr = win_r[join_slot][31:0];
@@ -338,10 +340,7 @@ module kd_ll_join
       (join_win_hdr == LL_WIN_HDR) && (join_win_desc.rsvd == '0) && (join_win_desc.length != '0) &&
       (join_win_desc.length <= LL_LEN_W'(LL_BYTES));
   assign join_number2 = join_win_desc.number;
-  assign join_behind2 = window_high_mid - join_number2;
-  assign join_ahead2 = join_number2 - window_high_mid;
-  assign join_in_window2 = window_valid_mid && (join_behind2 < kd_ll_num_t'(LL_WINDOW));
-  assign join_repeat2 = join_has_win && join_in_window2 && window_map_mid[join_behind2[WINDOW_IDX_W-1:0]];
+  assign join_repeat2 = join_has_win && window_holds(window_mid, join_number2);
   assign join_deliver2 = join_valid && join_pass && join_has_win && !join_repeat2 && !join_stale;
 
   always_comb begin
@@ -351,33 +350,11 @@ module kd_ll_join
     else join_reason2 = LLV_COMMIT;
   end
 
-  always_comb begin
-    window_valid_nxt = window_valid_mid;
-    window_high_nxt  = window_high_mid;
-    window_map_nxt   = window_map_mid;
-    if (join_deliver2) begin
-      window_valid_nxt = 1'b1;
-      if (join_in_window2) begin
-        window_map_nxt[join_behind2[WINDOW_IDX_W-1:0]] = 1'b1;
-      end else begin
-        window_high_nxt = join_number2;
-        if (window_valid_mid && (join_ahead2 < kd_ll_num_t'(LL_WINDOW)))
-          window_map_nxt = (window_map_mid << join_ahead2[WINDOW_IDX_W-1:0]) | LL_WINDOW'(1);
-        else window_map_nxt = LL_WINDOW'(1);
-      end
-    end
-  end
+  assign window_nxt = join_deliver2 ? window_deliver(window_mid, join_number2) : window_mid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init) begin
-      window_valid_r <= 1'b0;
-      window_high_r  <= '0;
-      window_map_r   <= '0;
-    end else begin
-      window_valid_r <= window_valid_nxt;
-      window_high_r  <= window_high_nxt;
-      window_map_r   <= window_map_nxt;
-    end
+    if (!i_rst_n || i_init) window_r <= '0;
+    else window_r <= window_nxt;
   end
 
   // TABLE FLAGS
@@ -647,38 +624,33 @@ module kd_ll_join
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hidden_owed_r != 2'd3);
   // H itself is always marked, and the window is empty after link-up
   a_window_high_marked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_valid_r |-> window_map_r[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_r.valid |-> window_r.map[0]);
   a_window_empty_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !window_valid_r |-> window_map_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !window_r.valid |-> window_r.map == '0);
   // The link-up clear wins over the window write of a join in the same cycle
   a_window_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_init |=> !window_valid_r && (window_high_r == '0) && (window_map_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |=> window_r == '0);
   // A delivery leaves its number in the window, and nothing else changes it
   kd_ll_num_t last_number_r;
   kd_ll_num_t last_behind;
   always_ff @(posedge i_clk) last_number_r <= join_number;
-  assign last_behind = window_high_r - last_number_r;
+  assign last_behind = window_r.high - last_number_r;
   a_window_delivered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (join_deliver && !i_init) |=> window_valid_r && (last_behind < kd_ll_num_t'(LL_WINDOW)) &&
-      window_map_r[last_behind[WINDOW_IDX_W-1:0]]);
+      (join_deliver && !i_init) |=> window_r.valid && (last_behind < kd_ll_num_t'(LL_WINDOW)) &&
+      window_r.map[last_behind[WINDOW_IDX_W-1:0]]);
   kd_ll_num_t last_number2_r;
   kd_ll_num_t last_behind2;
   always_ff @(posedge i_clk) last_number2_r <= join_number2;
-  assign last_behind2 = window_high_r - last_number2_r;
+  assign last_behind2 = window_r.high - last_number2_r;
   a_window_delivered2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (join_deliver2 && !i_init) |=> window_valid_r && (last_behind2 < kd_ll_num_t'(LL_WINDOW)) &&
-      window_map_r[last_behind2[WINDOW_IDX_W-1:0]]);
+      (join_deliver2 && !i_init) |=> window_r.valid && (last_behind2 < kd_ll_num_t'(LL_WINDOW)) &&
+      window_r.map[last_behind2[WINDOW_IDX_W-1:0]]);
   a_window_only_on_delivery :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!join_deliver && !join_deliver2 && !i_init) |=> $stable(
-      window_valid_r
-  ) && $stable(
-      window_high_r
-  ) && $stable(
-      window_map_r
+      window_r
   ));
   // A flit of the previous link is never delivered
   a_stale_refused :
