@@ -630,14 +630,16 @@ module kd_ll_join
   // The link-up clear wins over the window write of a join in the same cycle
   a_window_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |=> window_r == '0);
-  // A delivery leaves its number in the window, and nothing else changes it
+  // A delivery leaves its number in the window, and nothing else changes it. The window message of
+  // the same flit can restart the window past the number of beat 0.
   kd_ll_num_t last_number_r;
   kd_ll_num_t last_behind;
   always_ff @(posedge i_clk) last_number_r <= join_number;
   assign last_behind = window_r.high - last_number_r;
   a_window_delivered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (join_deliver && !i_init) |=> window_r.valid && (last_behind < kd_ll_num_t'(LL_WINDOW)) &&
+      (join_deliver && !join_deliver2 && !i_init) |=> window_r.valid &&
+      (last_behind < kd_ll_num_t'(LL_WINDOW)) &&
       window_r.map[last_behind[WINDOW_IDX_W-1:0]]);
   kd_ll_num_t last_number2_r;
   kd_ll_num_t last_behind2;
