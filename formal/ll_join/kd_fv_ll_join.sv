@@ -279,7 +279,8 @@ module kd_fv_ll_join
   assign fix_num = slot_num_r[i_fix_slot];
   assign fix_num2 = slot_num2_r[i_fix_slot];
   assign fix_near = ref_near(ref_r, fix_num);
-  assign fix_has_win = slot_x8_r[i_fix_slot] && slot_win_type_r[i_fix_slot] && slot_win_r[i_fix_slot];
+  assign fix_has_win = X8 && slot_x8_r[i_fix_slot] && slot_win_type_r[i_fix_slot] &&
+      slot_win_r[i_fix_slot];
   assign fix_repeat = slot_ll_r[i_fix_slot] && ref_held(ref_r, fix_num);
   assign fix_deliver = fix_valid && fix_pass && slot_ll_r[i_fix_slot] && !fix_repeat && !fix_stale;
   assign ref_mid = fix_deliver ? ref_deliver(ref_r, fix_num) : ref_r;
@@ -358,7 +359,7 @@ module kd_fv_ll_join
       if (cb_valid) begin
         if (cb_second_r) cb2_left_r[head_r] <= 1'b1;
         else cb_left_r[head_r] <= 1'b1;
-        if (cb_second_r || !slot_x8_r[head_r]) begin
+        if (cb_second_r || !X8 || !slot_x8_r[head_r]) begin
           head_r <= head_r + 1'b1;
           complete_r[head_r] <= 1'b0;
           cb_second_r <= 1'b0;
@@ -394,7 +395,7 @@ module kd_fv_ll_join
     if (cb_valid && cb_second_r) cb2_tag_r[head_r] <= i_cb_tag;
   end
 
-  // Beat 2 of an x16 flit is never read, so its words are free and a status never touches them
+  // Status entries for bytes 6 and 7, and with X8 for word 32, bytes 134 and 135 and one more window byte
   always_comb begin
     status = '0;
     status.slot = i_st_slot;
@@ -448,7 +449,7 @@ module kd_fv_ll_join
     raw_desc.tag = i_raw_tag;
     raw_desc.length = LL_LEN_W'(1);
     raw_desc.number = i_raw_num;
-    raw_low = {raw_desc, LL_WIN_HDR ^ 32'(i_win_bad)};
+    raw_low = X8 ? {raw_desc, LL_WIN_HDR ^ 32'(i_win_bad)} : '0;
   end
 
   // JOINER
@@ -483,7 +484,7 @@ module kd_fv_ll_join
       .i_raw_idx         (raw_idx_r),
       .i_raw_width       (flit_x8 ? WIDTH_X8 : WIDTH_X16),
       .i_raw_low         (raw_low),
-      .i_ll_meta2        (meta2_r),
+      .i_ll_meta2        (X8 ? meta2_r : '0),
       .i_crc_valid       (crc_valid_r),
       .i_crc_calc        (crc_diff_r),
       .i_crc_rcvd        (32'h0),
@@ -583,11 +584,11 @@ module kd_fv_ll_join
     fc_win = 1'b0;
     for (int k = 3; k >= 0; k--) begin
       if ((3'(k) < cb_ll_count_r) &&
-          (fc_order_r[k][RX_SLOT_W] ? fc_owed2_r[fc_order_r[k][RX_SLOT_W-1:0]] :
+          ((X8 && fc_order_r[k][RX_SLOT_W]) ? fc_owed2_r[fc_order_r[k][RX_SLOT_W-1:0]] :
                                       fc_owed_r[fc_order_r[k][RX_SLOT_W-1:0]])) begin
         fc_any_owed = 1'b1;
         fc_slot = fc_order_r[k][RX_SLOT_W-1:0];
-        fc_win = fc_order_r[k][RX_SLOT_W];
+        fc_win = X8 && fc_order_r[k][RX_SLOT_W];
       end
     end
     fc_meta = fc_win ? slot_meta2_r[fc_slot] : slot_meta_r[fc_slot];
