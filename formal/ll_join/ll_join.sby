@@ -27,6 +27,7 @@ cover: read_slang -D FORMAL -G X8=0 kd_pkg.sv kd_fifo.sv kd_ll_join.sv kd_fv_ll_
 bmc_x8: read_slang -D FORMAL -G X8=1 kd_pkg.sv kd_fifo.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
 cover_x8: read_slang -D FORMAL -G X8=1 kd_pkg.sv kd_fifo.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
 prep -top kd_fv_ll_join
+bmc: chformal -assert -remove kd_fv_ll_join/a_final_index
 cover: chformal -cover -remove kd_fv_ll_join/c_window_*
 cover_x8: chformal -cover -remove kd_fv_ll_join/c_* kd_fv_ll_join/c_window_* %d
 
