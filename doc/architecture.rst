@@ -218,6 +218,51 @@ come (see ``known_issues.rst``).
 payload flits alternating at x16. ``tb_rs_dec`` checks the bound for every fast flit after a slow one as
 well as the two counts.
 
+Final copy queue
+----------------
+
+``kd_ll_join`` queues the corrected beat 0 of every flit whose corrected header has LL and, at x8, the
+corrected beat 2 when it holds a window. The queue has 8 entries. An entry leaves once its flit is joined,
+at once when it owes no final copy and otherwise when the LL port starts the copy. We bound its occupancy
+from the rates of both sides:
+
+- Entries come with the corrected beats, two per x8 flit at most (beat 0, and beat 2 two cycles later) and
+  one per x16 flit. Flits leave the decoder at least 4 cycles apart, and each leaves between its fast-path
+  time and 19 cycles later (the lag above). At x8 the fast-path times of consecutive flits are 8 cycles
+  apart, so the first and the last of n flits leave at least 8(n - 1) - 19 cycles apart.
+- An entry can leave 3 cycles after beat 0 of its flit left the decoder. The CRC term comes at the latest 2
+  cycles after that beat, because ``kd_rx_unpack`` reads the flit's decision then (``a_decision_ready``),
+  and the done flag of the slot follows one cycle later. The beat 2 entry is ready at the same time.
+- The LL port starts a final copy only in a cycle without a tap, without the second beat of a speculative
+  copy and without the second beat of the previous final copy. Taps come at least 4 cycles apart (beat 0
+  and beat 2 at x8), so a ready copy starts at the latest in the fourth cycle it waits
+  (``a_final_within_four`` in ``kd_ll_port``). This is the whole stall of the output side: at x8 with two
+  speculative copies per slot the output is busy in every cycle, and one final copy starts per 4 cycles.
+
+Take a push in cycle t, and let u be the last cycle before t in which the port could have started a copy
+but no entry was ready. The queue then held only entries of a flit whose beat 0 left after u - 3, and
+there is at most one such flit.
+After u the port can start a copy within 3 cycles, and again within 4 cycles of each start, and an entry
+is ready each time, so with W = t - u at least floor((W - 1) / 4) entries leave between u and t. The
+entries pushed before t come from flits whose beat 0 left from u - 2 on:
+
+- When t is the beat 0 of a new flit, those flits left by t - 4, so there are at most
+  floor((W - 2) / 4) + 1 of them by their spacing and floor((W + 17) / 8) + 1 by the lag. Twice the
+  smaller count less the entries that left peaks at 7, for W = 23.
+- When t is the beat 2 of a flit, that flit adds one entry, and the counts are floor(W / 4) + 1 and
+  floor((W + 19) / 8) + 1. This case peaks at 6.
+
+So the queue holds at most 7 entries when one is pushed, and 8 entries hold the worst case with no entry
+to spare. The count is largest after a flit that leaves the decoder 19 cycles late, when the flits that
+queued behind it follow 4 cycles apart, each with two messages that owe final copies. At x16 the same
+count gives at most one entry waiting when one is pushed.
+
+The count leaves out two cases. A hidden final copy first takes a new index and puts its poison verdict
+into the port's verdict queue, and starts only once that queue is empty, so it can wait longer than 4
+cycles. Its message has no speculative copy, which frees 2 output cycles, but we have not shown that these
+come in time. A run across a mode switch mixes the two spacings, and we have not worked it through.
+``a_fc_no_overflow`` of ``kd_ll_join`` checks the bound in every simulation, including these cases.
+
 Latency budgets
 ---------------
 
