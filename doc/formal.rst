@@ -91,9 +91,10 @@ Proofs
      - full proof at this size
 
    * - ``ll_join``
-     - ``kd_ll_join``, 16 slots, at most four corrected LL headers between resets
-     - ``bmc``, ``cover``
-     - smtbmc yices, depth 13
+     - ``kd_ll_join``, 16 slots, at most four final copies queued between resets; x16 only in ``bmc`` and
+       ``cover``, x16 and x8 with message numbers 0 to 3 in ``bmc_x8`` and ``cover_x8``
+     - ``bmc``, ``bmc_x8``, ``cover``, ``cover_x8``
+     - smtbmc yices, depth 13; ``bmc_x8`` abc bmc3, depth 13
      - bounded: no failure in the first 12 cycles
 
 Cover tasks reach each listed cover point (depth 2 to 16), so that no proof holds only because its
@@ -340,6 +341,16 @@ link-down cycle are stale, as the LL port marks them. A flit that is complete an
 link-up, or still open on the raw side then, belongs to the previous link, and the harness refuses its
 join as it refuses a repeat.
 
+With the parameter ``X8`` set, the solver also chooses for every flit at its beat 0 whether it is read at
+x8, and its type (idle, payload, control or 3). Raw beat 2 then carries words 32 and 33, a window header or
+a word that differs from it in bit 0, and a descriptor with a free tag and number. The LL port model emits
+a window copy on raw beat 2 of an x8 flit whose type is not payload when word 32 is a window header, and an
+abort before the last beat cuts both open copies. The status can correct bit 0 of word 32, bytes 134 and
+135 of the window number and one more byte of the window, so a window can appear or vanish by correction.
+The decoder gives the corrected beat 2 of an x8 flit after its beat 0, and the harness checks the window
+number after the beat 0 number, against the list that check left, as ``interface.rst`` states. Each x8
+flit can then owe two verdicts, on both lanes in one cycle, and two final copies, beat 0 first.
+
 .. list-table::
    :header-rows: 1
 
@@ -350,15 +361,20 @@ join as it refuses a repeat.
    * - ``a_verdict_at_join``, ``a_verdict_only_at_join``
      - a joined flit with an emitted copy gives that copy its verdict in the cycle of the join, and no
        other event gives one
-   * - ``a_final_owed``, ``a_final_hidden``, ``a_final_tag``
-     - a final copy leaves only for a flit whose corrected header has LL, whose CRC passed, whose beat 0
-       was corrected and which is not a repeat, once, with the corrected tag, and hidden exactly when no
-       copy was emitted for the flit
-   * - ``a_repeat_aborted``
-     - a joined copy is aborted exactly when its flit passes and either its corrected header has LL and
-       its corrected number is in the window, or it belongs to the previous link
+   * - ``a_verdict2_owed``, ``a_verdict2_tag``, ``a_verdict2_at_join``, ``a_verdict2_only_at_join``
+     - the same for the window copy, on the second verdict lane
+   * - ``a_final_owed``, ``a_final_hidden``, ``a_final_tag``, ``a_final_index``
+     - a final copy leaves only for a message whose position holds it after correction (the corrected
+       header with LL, or at x8 a window), whose flit passed its CRC, which a correction touched and which
+       is not a repeat, once, in queue order, with the corrected tag, with the index of its speculative
+       copy (``bmc_x8`` only, for flits at both widths), and hidden exactly when no copy was emitted for it
+   * - ``a_repeat_aborted``, ``a_repeat2_aborted``
+     - a joined copy is aborted exactly when its flit passes and either its corrected position holds a
+       message whose corrected number is in the window, or the flit belongs to the previous link. The
+       window copy is checked against the window that the beat 0 message left
    * - ``a_model_room``
-     - the harness's list of delivered numbers never overflows (four entries in the proof)
+     - the harness's list of delivered numbers never overflows (four entries in ``bmc``, six in
+       ``bmc_x8``)
    * - ``a_drained_no_stale``
      - no verdict for a stale copy while ``o_drained`` is high, so the LL port's sweep never gives a
        second one
@@ -367,21 +383,31 @@ Together they give one verdict per emitted copy that is not cut, none for a cut 
 hidden message. The proof is bounded: 13 steps cover about three flits, with cuts, an abort on a last beat
 and verdicts out of flit order. Cover points reach a repeat, a repeat found only through a corrected
 number, a new number inside the window behind the highest, a restart by a number 32 or more behind, and a
-passing join of a flit of the previous link (``c_old_link_join``).
+passing join of a flit of the previous link (``c_old_link_join``). The points of ``cover_x8`` reach a cut
+window copy, verdicts on both lanes in one cycle, a window repeat, a window message that repeats the
+beat 0 message of its own flit, a window repeat found only through a corrected number, and a final copy of
+a window message, emitted and hidden.
 Each step beyond 12 took several minutes more than the one before, so depth 16 did not finish within the
 task's 30-minute limit, and three flits do not reach the wrap of 16-bit numbers except through free
 values. That every flit is joined in the end is the decoder's and the term unit's
 job, checked by their testbenches, so it is not proved here. Left out: slot reuse after 16 flits, and the
 event outputs.
 
-The harness reads every flit at x16 and ties the window inputs off (``i_raw_width`` at x16, raw words 32 and
-33 and the window copy at zero), so the LL window of x8 flits is left out: the window copy, its verdict on
-the second lane, its final copy and its check against the window of numbers after the beat 0 check. Each
-flit would then owe up to two verdicts and two final copies, and the harness's list of delivered numbers
-would take two entries per flit. The proof at depth 13 already takes about 22 minutes, and depth 16 did not
-finish, so a second message per flit was not added. The window is checked in simulation only, by the
-scoreboard of the top-level tests at x8 (``ll_cut_x8``, ``ll_in_replayed_flit_x8``, ``retrain_ll_abort_x8``,
-``retrain_replay_ll_x8``) and by the concurrent assertions of ``kd_ll_join`` and ``kd_ll_port``.
+The ``bmc`` and ``cover`` tasks set ``X8`` to 0, so every flit is read at x16 with a payload header, as
+before the window was added. The x8 tasks restrict the message numbers to 0 to 3 and the corrections of a
+number to its low two bits. With free numbers, step 11 of the bounded check alone ran for more than five
+minutes with abc bmc3 and with smtbmc bitwuzla, and the check at depth 12 was stopped. The x8 tasks still
+allow repeats, new numbers behind the highest and numbers ahead of it, but no restart of the window and no
+wrap of the 16-bit numbers. The joiner checks both positions with the same two
+functions (``window_holds`` and ``window_deliver``), which ``bmc`` checks with free numbers for beat 0.
+The window beyond these numbers is also checked by the scoreboard of the top-level tests at x8
+(``ll_cut_x8``, ``ll_in_replayed_flit_x8``, ``retrain_ll_abort_x8``, ``retrain_replay_ll_x8``) and by the
+concurrent assertions of ``kd_ll_join`` and ``kd_ll_port``.
+
+We planted two faults in copies of ``kd_ll_join`` and saw ``bmc_x8`` fail on each: the window check
+reading the window as it stood before the beat 0 check of the same flit (``a_repeat2_aborted`` at depth
+10), and a window final copy wanted when beat 0 was corrected rather than the window (``a_final_owed`` and
+``a_final_hidden`` at depth 12).
 
 Run times
 ---------
@@ -408,12 +434,17 @@ one proof running side by side.
      - 13, 584, 18
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
      - 399, 702, 1
-   * - ll_join ``bmc``, ``cover``
-     - 905, 945
+   * - ll_join ``bmc``, ``bmc_x8``, ``cover``, ``cover_x8``
+     - 1,113, 315, 113, 173
 
-The ``ll_join`` times were measured with ``formal/run.sh ll_join`` and ``FORMAL_JOBS=1`` at a load
-average of about 30, with the refusal of flits of the previous link in the joiner and the harness. The
-bounded task used 237 seconds of processor time and the whole run 251 seconds. A second run of the same
+The ``bmc_x8``, ``cover`` and ``cover_x8`` times of ``ll_join`` were measured with ``formal/run.sh ll_join``
+and ``FORMAL_JOBS=2`` at a load average of 18 to 22. In that run ``bmc`` still checked ``a_final_index``
+and reached the 30-minute limit, so the property moved to ``bmc_x8``, which reads flits at both widths. The
+``bmc`` task as it stands took 1,113 seconds, run alone with ``sby`` at a load average of 20 to 29, and the
+``bmc`` task of the harness before the x8 tasks took 1,321 seconds at about the same load on the same RTL.
+Earlier, before the x8 tasks, the proof was measured with ``FORMAL_JOBS=1`` at a load average of about 30,
+with the refusal of flits of the previous link in the joiner and the harness: 905 and 945 seconds, with
+237 seconds of processor time for the bounded task and 251 for the whole run. A second run of the same
 proof took 241 and 252 seconds at a load average of 20 to 27, with the same processor time.
 Before that refusal, with ``FORMAL_JOBS=2`` at about the same load, they took 1,311 and 71 seconds (351
 seconds of processor time for the bounded task), and with the earlier per-sequence marks 587 and 32 seconds
@@ -565,4 +596,6 @@ was never reached.
      - 1,500 runs of 60 cycles from reset with random beats, aborts, statuses, terms and corrected beats,
        and message numbers near one another, far apart and across the wrap; cut copies, aborts on a last
        beat, hidden final copies, stale verdicts, repeats, repeats through a corrected number, new numbers
-       behind the highest, window restarts and passing joins of flits of the previous link must occur
+       behind the highest, window restarts and passing joins of flits of the previous link must occur.
+       The harness runs with ``X8`` set and free numbers, half the flits at x8, and the window cases of
+       ``cover_x8`` must occur too

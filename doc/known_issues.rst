@@ -35,6 +35,11 @@ Failing tests and missed targets
        two-pass statuses, each behind a flit cut by a flush after the slow one, which moves the phase of
        the flits behind it. In the same sweep without cut flits no term took more than 3 cycles. The
        receive unit judges a two-pass flit 6 cycles after its status, so the term is still in time there.
+   * - ``bridge_ll`` on seed 2
+     - ``make test TEST=bridge_ll SEED=2`` fails at cycle 14,550 with a sweep verdict before the receiver
+       drained, as the testbench scoreboard reports it. It fails the same way on commit 170c83e, before the
+       window functions of ``kd_ll_join`` and the assertion ``a_final_within_four`` of ``kd_ll_port``.
+       Seed 1, which CI runs, passes. The cause has not been looked into.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 18 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
@@ -72,7 +77,11 @@ Failing tests and missed targets
    * - Formal and model run times
      - The ``ll_join`` proof is bounded at 13 steps; 16 steps did not finish within its 30-minute limit.
        With the refusal of flits of the previous link its bounded task took 905 seconds at a load average
-       of about 30 and 241 seconds at 20 to 27, with 237 seconds of processor time in both runs. The ``rx_msgbuf`` ``order`` task took 584 seconds
+       of about 30 and 241 seconds at 20 to 27, with 237 seconds of processor time in both runs. With the
+       x8 tasks added, the x16 task ``bmc`` took 1,113 seconds and ``bmc_x8`` 315 seconds at a load
+       average of 18 to 29, and the ``bmc`` task of the harness before the x8 tasks 1,321 seconds at
+       about the same load (``formal.rst``), so a run near the 30-minute limit of a task is possible on a
+       loaded machine. The ``rx_msgbuf`` ``order`` task took 584 seconds
        (300 seconds of processor time) at a load average of about 30 after the output stage moved into
        the RAM read register, against the two minutes we aim at per proof. The ``smtbmc yices`` and
        ``abc pdr`` engines did not finish it sooner (both runs were stopped, after 10 and 15 minutes).
@@ -104,8 +113,10 @@ Features not yet built
        abort swept over the eight phases of an x8 slot at the top level (Y2), and the LL latency through
        mode-switch control slots (Y3). x8 bulk goodput with the window has not been measured (X5).
    * - LL window in the formal proof
-     - The ``ll_join`` harness reads every flit at x16, so the window copy, its second verdict lane and its
-       check against the window of numbers are checked in simulation only (``formal.rst``).
+     - The x8 tasks of the ``ll_join`` proof take message numbers 0 to 3 only, because free numbers took
+       more than five minutes for a single step. A restart of the window and the wrap of 16-bit numbers
+       are therefore proved for beat 0 messages only, and reach the window position through the same
+       functions of ``kd_ll_join`` and in simulation (``formal.rst``).
    * - Held window message at the top level
      - A window message stopped in the packer by an abort is held and sent again after the retrain. Only
        ``link_tx_retry`` aims an abort at that cycle. Between two adapters the cover point
@@ -154,8 +165,12 @@ Weaknesses found by reasoning or probes
        overflowed the queue (``a_fc_no_overflow`` fired, so a final copy would have been lost) in the seed
        sweep. The queue now has eight entries, and ``ll_slot_slip_x8``, ``ll_slot_slip``, ``ll_cut_x8``,
        ``ll_in_replayed_flit_x8``, ``retrain_replay_ll_x8`` and ``align_slip_x8_fec8`` pass on seeds 1 to
-       10 (``python3 scripts/seed_sweep.py --seeds 1-10 --test ...``). No bound on the occupancy is derived,
-       and the highest occupancy was not measured. ``a_fc_no_overflow`` checks it in every simulation.
+       10 (``python3 scripts/seed_sweep.py --seeds 1-10 --test ...``). The bound derived from the rates in
+       ``architecture.rst`` (final copy queue) is 7 entries when one is pushed, so 8 entries hold the
+       worst case with no entry to spare. It leaves out hidden final copies, which wait for their poison
+       verdict and can start later than the 4 cycles it assumes, and runs across a mode switch. The highest
+       occupancy was not measured. ``a_fc_no_overflow`` checks the queue in every simulation, and
+       ``a_final_within_four`` of ``kd_ll_port`` the start rule the bound rests on.
    * - Final copy and slot reuse
      - ``kd_ll_join`` keeps the outcome of a flit in its decoder slot until the final copy leaves its
        queue, so the slot must retire before the decoder gives it to a new flit. ``a_reuse_after_copy``
