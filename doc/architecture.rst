@@ -309,13 +309,20 @@ class a cycle after the pick, so the bookkeeping stays off the pick path. The tu
   is queued. The next class with words on offer takes the turn and gets 64 words of deficit per unit of
   weight. It is found from the offers and the turn register alone, so it leads the beat in which the
   turn passes.
-- A holder that waits only for credit keeps the turn. The classes that fill beside it are charged for
-  their words, which shortens their own next turns, so a short credit stall costs the holder none of its
-  share.
+- A holder that waits only for credit keeps the turn and its deficit, and leads again as soon as its
+  credit returns, so a credit stall costs it none of its share. Meanwhile a fill turn moves among the
+  other classes with words on offer, in the order of the turn and starting after the holder. The class
+  that takes it gets its quantum and leads in the holder's place while that lasts, so the space the
+  holder leaves is shared by weight. The fill turn passes at the first bulk beat of a flit, like the
+  turn, and its new holder leads that beat.
+- When the turn passes after a fill turn, it goes back to the fill holder without a new quantum while
+  that class has deficit left, and otherwise to the class after it. Every class thus gets one quantum
+  per round, whether it uses it beside the stalled holder or in a turn of its own.
 - A holder that passes with nothing queued loses the deficit it has left, so an idle class builds no
-  claim.
-- The fills run in a rotation of their own, which only fills advance. Picks of the holder do not move it,
-  so the class after the holder gets no more of the space than any other class.
+  claim. A fill holder loses its deficit in the same way when the fill turn or the turn leaves it with
+  nothing on offer.
+- The fills run in a rotation of their own, which only fills advance. Picks of the holder and of the fill
+  holder do not move it, so the class after the leader gets no more of the space than any other class.
 - The new holder leads also when the turn comes back to the old one. A turn that a lone class passed to
   itself would otherwise put every other class ahead of it, and a class that joined later would take all
   the space while the holder's deficit was never charged.
@@ -325,12 +332,19 @@ class a cycle after the pick, so the bookkeeping stays off the pick path. The tu
 
 The holder waits for credit when it holds the turn with words queued and none within its credit bound.
 The pick records this beside its placements, and the flag travels with their charges to the deficit
-update, so the debt limit adds nothing to the pick path. ``make synth UNIT=kd_flit_packer`` gives a worst
-setup slack of +274.8 ps (in ``kd_pack_offer``) both with and without it. Without the limit, the classes that filled beside
-a long stall reached the floor of 1,024 words. Each of them then led a single flit per turn until the debt
-was paid off. On the RTL without the limit, ``make test TEST=link_tx_wrr_stall`` gave a holder of weight
-15 beside three classes of weight 2 0.814 of the words after the stalls, against 0.714. The fills still run in their rotation while
-the holder waits, so in that time the classes that fill share the space equally whatever their weights.
+update, so the debt limit adds nothing to the pick path. Without the limit, the classes that filled
+beside a long stall reached the floor of 1,024 words. Each of them then led a single flit per turn until
+the debt was paid off. On the RTL without the limit, ``make test TEST=link_tx_wrr_stall`` gave a holder
+of weight 15 beside three classes of weight 2 0.814 of the words after the stalls, against 0.714.
+
+The same flag selects the fill holder as the leader of the beat. The fill turn and the resume are found
+from the offers and registers beside the turn pass, and neither passes while a quantum of the other is on
+its way to the deficits. Before the fill turn the fills ran in their rotation while the holder waited, so
+they shared the space equally whatever their weights, and ``make test TEST=link_tx_wrr_stall_fill`` gave
+classes of weights 4 and 2 0.500 and 0.500 of the words during the stalls, against 0.667 and 0.333. With
+it they get 0.669 and 0.331. ``make synth UNIT=kd_flit_packer`` gives a worst setup slack of +168.0 ps
+(the LL take path of the packer) and +346.4 ps in ``kd_pack_plan`` (in ``kd_pack_offer``), the same with
+and without the fill turn, which adds 1,404 cells (88,155 against 86,751).
 
 The turn passes only at a flit start, so a turn is at least one flit long, and the debt carried into the
 next turn evens this out. The carry works only while the least a turn takes stays below its quantum. When
@@ -338,10 +352,11 @@ the old holder still led the beat in which the turn passed, every turn took one 
 class of weight 1 beside a class of weight 4 then ran its debt to the floor, and ``wrr_return`` measured
 0.295 of the words for it against 0.200.
 
-A ready class waits for at most one turn of each other competing class. A turn of weight w spans at most
-ceil(64 w / 36) + 2 slots, because a flit with messages of 256 bytes or more gives its holder at least 36
-words and the charges reach the turn decision up to two flits late. Two slots more cover the planning
-ahead. ``link_tx_wrr_bound`` measures the wait of every ready class and checks this bound. A turn is a
+A ready class waits for at most one turn of each other competing class. A fill turn takes the place of
+its class's turn in that round, because the turn resumes at the fill holder. A turn of weight w spans at
+most ceil(64 w / 36) + 2 slots, because a flit with messages of 256 bytes or more gives its holder at
+least 36 words and the charges reach the turn decision up to two flits late. Two slots more cover the
+planning ahead. ``link_tx_wrr_bound`` measures the wait of every ready class and checks this bound. A turn is a
 whole flit at least, so a light class beside heavy ones waits for their whole turns, and shorter messages
 let the fills of other classes stretch a turn further.
 

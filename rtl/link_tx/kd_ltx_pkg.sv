@@ -84,8 +84,13 @@ package kd_ltx_pkg;
     logic                             turn_pass;
     logic                             turn_idle;   // the holder passed with nothing queued
     logic                             turn_waits;  // the holder keeps the turn and waits for credit
+    logic                             turn_resume; // the turn goes back to the fill holder, without a quantum
     logic [2:0]                       turn;
     logic [2:0]                       turn_new;
+    logic                             fill_pass;
+    logic                             fill_drop;   // the fill holder lost its turn with nothing on offer
+    logic [2:0]                       fill_turn;
+    logic [2:0]                       fill_new;
   } kd_pick_t;
 
   // Beat as planned, before the header and take arithmetic
@@ -123,6 +128,8 @@ package kd_ltx_pkg;
     logic [NUM_CLASSES-1:0][5:0]                 reach;       // data words after the first header, to the packed end
     logic [NUM_CLASSES-1:0]                      rotate;      // classes at or after the fill rotation start
     logic [2:0]                                  turn;
+    logic [2:0]                                  fill_turn;   // leads while the holder waits for credit
+    logic                                        fill_ran;    // a fill turn was given in this turn
     logic                                        first_open;  // no segment placed in this flit yet
     logic                                        has_bulk;    // the first bulk beat placed a segment
     logic [NUM_CLASSES-1:0]                      blocked;     // offer settles this cycle
@@ -143,8 +150,13 @@ package kd_ltx_pkg;
     logic                                        charge_turn_pass;
     logic                                        charge_turn_idle;
     logic                                        charge_turn_waits;
+    logic                                        charge_turn_resume;
     logic [2:0]                                  charge_turn;
     logic [2:0]                                  charge_turn_new;  // class that gets the quantum
+    logic                                        charge_fill_pass;
+    logic                                        charge_fill_drop;
+    logic [2:0]                                  charge_fill_turn;
+    logic [2:0]                                  charge_fill_new;
   } kd_var_t;
 
   // Planned beat as the packer assembles it

@@ -157,10 +157,11 @@ module kd_pack_beat
   end
 
   // PICKS
-  // The turn holder goes first while it leads and has an offer. Otherwise, and for the second
-  // segment, the picks run in a fill rotation that only the fills advance, so the space the holder
-  // leaves goes round the other classes evenly and not to the class after the holder. The second
-  // pick is found for every possible first pick; the first one only selects.
+  // The turn holder goes first while it leads and has an offer, and the fill holder in its place
+  // while it waits for credit. Otherwise, and for the second segment, the picks run in a fill
+  // rotation that only the fills advance, so the space the leader leaves goes round the other
+  // classes and not to the class after the leader. The second pick is found for every possible
+  // first pick; the first one only selects.
   logic [NC-1:0] holder;  // one-hot
   logic [NC-1:0] turn_holds;  // deficit left
   logic holder_live;  // deficit left, or a quantum on its way
@@ -169,6 +170,8 @@ module kd_pack_beat
   logic [NC-1:0] leader;
   logic [NC-1:0] next_holder;  // one-hot
   logic turn_pass;
+  logic fill_mode;  // the holder waits for credit
+  logic [NC-1:0] fill_leader;  // one-hot
   logic [NC-1:0] one1;
   logic have1;
   logic [NC-1:0][NC-1:0] given2;
@@ -195,7 +198,7 @@ module kd_pack_beat
   assign holder = NC'(1) << st.turn;
   assign holder_live = (turn_holds != '0) || st.pend.turn_pass || st.charge_turn_pass;
   assign lead = st.first_open || holder_live;
-  assign leader = turn_pass ? next_holder : holder;
+  assign leader = turn_pass ? next_holder : (fill_mode ? fill_leader : holder);
   assign lead_hit = lead && ((elig1 & leader) != '0);
   assign one1 = lead_hit ? leader : pick(elig1, st.rotate);
   assign have1 = (one1 != '0);
@@ -256,28 +259,64 @@ module kd_pack_beat
 
   // TURN
   // The turn passes when the holder's deficit is spent or nothing of it is queued. A holder that
-  // waits only for credit keeps the turn, and the fills beside it are charged to their classes, so
-  // it loses no share to a short credit stall. The turn moves to the next class with words on offer.
+  // waits only for credit keeps the turn and its deficit, and the fill turn moves on among the other
+  // classes meanwhile. The turn moves to the next class with words on offer, or after a fill turn
+  // back to the fill holder while its quantum lasts, and on from there.
   logic holder_idle;
   logic holder_spent;
   logic holder_waits;  // words queued, none within credit
+  logic fill_holds;  // the fill holder has deficit left
   logic [NC-1:0] waiting;
   logic [NC-1:0] turn_after;
+  logic [NC-1:0] fill_after;
+  logic [NC-1:0] fill_from;  // the fill holder and the classes after it
+  logic [NC-1:0] turn_from;
+  logic turn_resume;
   logic [2:0] turn_new;
 
   for (genvar c = 0; c < NC; c++) begin : g_waiting
     assign waiting[c] = offer_words[c] != 6'd0;
   end
   assign turn_after = ~((NC'(2) << st.turn) - NC'(1));
-  assign next_holder = pick(waiting, turn_after);
+  assign fill_after = ~((NC'(2) << st.fill_turn) - NC'(1));
+  assign fill_from = ~((NC'(1) << st.fill_turn) - NC'(1));
+  assign fill_holds = $signed(st.deficit[st.fill_turn]) > 0;
+  assign turn_from = !st.fill_ran ? turn_after : (fill_holds ? fill_from : fill_after);
+  assign next_holder = pick(waiting, turn_from);
   assign turn_new = encode(next_holder);
+  assign turn_resume = st.fill_ran && fill_holds && waiting[st.fill_turn];
   assign holder_idle = (offer_words[st.turn] == 6'd0) && !st.offer[st.turn].queued;
   assign holder_spent = $signed(st.deficit[st.turn]) <= 0;
   assign holder_waits = holder_live && st.offer[st.turn].queued && (st.offer[st.turn].bound.words == 8'd0);
 
-  // A beat planned again after an empty pass still sees the last pass in flight and keeps the turn
+  // A beat planned again after an empty pass still sees the last pass in flight and keeps the turn.
+  // A fill quantum still in flight holds the turn back too, or the fill holder would be passed over
+  // and keep it.
   assign turn_pass = plan_on && i_first_bulk && (waiting != '0) && !st.pend.turn_pass &&
-      !st.charge_turn_pass && (holder_idle || holder_spent);
+      !st.charge_turn_pass && !st.pend.fill_pass && !st.charge_fill_pass && (holder_idle || holder_spent);
+
+  // FILL TURN
+  // While the holder waits for credit, a second turn runs among the other classes in the order of
+  // the turn, from the class after the holder, and gives each a quantum, so that they share the space
+  // by weight. It passes at the first bulk beat of a flit, like the turn, and its new holder leads
+  // that beat. A fill holder that passes with nothing on offer loses what is left of its deficit.
+  logic [NC-1:0] fill_holder;  // one-hot
+  logic [NC-1:0] fill_waiting;
+  logic [NC-1:0] fill_next;  // one-hot
+  logic [2:0] fill_new;
+  logic fill_drop;  // nothing of the fill holder on offer
+  logic fill_pass;
+
+  assign fill_mode = holder_waits;
+  assign fill_holder = NC'(1) << st.fill_turn;
+  assign fill_waiting = waiting & ~holder;
+  assign fill_next = pick(fill_waiting, st.fill_ran ? fill_after : turn_after);
+  assign fill_new = encode(fill_next);
+  assign fill_drop = !waiting[st.fill_turn];
+  assign fill_pass = plan_on && i_first_bulk && fill_mode && (fill_waiting != '0) && !st.pend.turn_pass &&
+      !st.charge_turn_pass && !st.pend.fill_pass && !st.charge_fill_pass &&
+      (!st.fill_ran || !fill_holds || fill_drop);
+  assign fill_leader = fill_pass ? fill_next : fill_holder;
 
   // NEXT STATE
   kd_var_t nx;
@@ -354,7 +393,14 @@ module kd_pack_beat
       nx.first_open = (i_first_bulk || st.first_open) && !have1;
       if (one2_other != '0) nx.rotate = after(one2_other);
       else if (have1 && !lead_hit) nx.rotate = after(one1);
-      if (turn_pass) nx.turn = turn_new;
+      if (turn_pass) begin
+        nx.turn = turn_new;
+        nx.fill_ran = 1'b0;
+      end
+      if (fill_pass) begin
+        nx.fill_turn = fill_new;
+        nx.fill_ran = 1'b1;
+      end
     end
 
     // second segment settles next cycle
@@ -448,6 +494,7 @@ module kd_pack_beat
     o_next.pend.turn_pass = turn_pass;
     o_next.pend.turn_idle = holder_idle;
     o_next.pend.turn_waits = holder_waits;
+    o_next.pend.turn_resume = turn_resume;
     o_next.pend.turn = st.turn;
     o_next.pend.turn_new = turn_new;
     o_next.charge_turn_pass = st.pend.turn_pass;
@@ -455,6 +502,15 @@ module kd_pack_beat
     o_next.charge_turn_waits = st.pend.turn_waits;
     o_next.charge_turn = st.pend.turn;
     o_next.charge_turn_new = st.pend.turn_new;
+    o_next.charge_turn_resume = st.pend.turn_resume;
+    o_next.pend.fill_pass = fill_pass;
+    o_next.pend.fill_drop = st.fill_ran && (fill_pass || turn_pass) && fill_drop;
+    o_next.pend.fill_turn = st.fill_turn;
+    o_next.pend.fill_new = fill_new;
+    o_next.charge_fill_pass = st.pend.fill_pass;
+    o_next.charge_fill_drop = st.pend.fill_drop;
+    o_next.charge_fill_turn = st.pend.fill_turn;
+    o_next.charge_fill_new = st.pend.fill_new;
     for (int c = 0; c < NC; c++) begin
       o_next.pend.len1[c] = len1[c];
       o_next.pend.here1[c] = here1[c];
@@ -512,7 +568,10 @@ module kd_pack_beat
       quantum = (DEFICIT_W + 1)'({weight(i_weights, 3'(c)), QUANTUM_SHIFT'(0)});
       deficit = (DEFICIT_W + 1)'($signed(st.deficit[c])) - (DEFICIT_W + 1)'(st.charge[c]);
       if (st.charge_turn_idle && st.charge_turn == 3'(c) && deficit > 0) deficit = '0;
-      if (st.charge_turn_pass && st.charge_turn_new == 3'(c)) deficit = deficit + quantum;
+      if (st.charge_fill_drop && st.charge_fill_turn == 3'(c) && deficit > 0) deficit = '0;
+      if (st.charge_turn_pass && !st.charge_turn_resume && st.charge_turn_new == 3'(c))
+        deficit = deficit + quantum;
+      if (st.charge_fill_pass && st.charge_fill_new == 3'(c)) deficit = deficit + quantum;
       // A class with no other class on offer, or one that fills beside a holder waiting for credit,
       // builds debt only short of one quantum, so that its next turn leads. Without it the classes
       // that filled beside a long credit stall would lead a single flit per turn for many rounds once
@@ -542,6 +601,19 @@ module kd_pack_beat
   a_room_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       st.room == {NC{st.room[0]}} && st.reach == {NC{st.reach[0]}});
+  // the fill holder leads only in place of a holder that can place nothing
+  a_wait_no_holder_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_mode |-> (elig1 & holder) == '0);
+  a_one_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_pass && turn_pass));
+  a_fill_not_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) st.fill_ran |-> st.fill_turn != st.turn);
+  // a class gets a quantum only once its deficit is spent, so no claim grows past one quantum
+  for (genvar c = 0; c < NC; c++) begin : g_claim
+    a_one_quantum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $signed(st.deficit[c]) <= $signed(DEFICIT_W'(15 << QUANTUM_SHIFT)));
+  end
 `endif
 
 endmodule
