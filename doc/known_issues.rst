@@ -37,19 +37,14 @@ Failing tests and missed targets
        receive unit judges a two-pass flit 6 cycles after its status, so the term is still in time there.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
-       measures 18 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
-       weights, 30 with ``0x111111f1`` and 117 for class 0 beside seven classes of weight 15. A turn lasts
+       measures 16 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
+       weights, 44 with ``0x111111f1`` and 132 for class 0 beside seven classes of weight 15. A turn lasts
        at least one flit and up to a quantum of 64 words per unit of weight, so 8 slots needs a short
        capped segment for a class that has waited, placed at the start of a flit ahead of the holder. That
-       is not built.
-   * - ``link_tx_wrr_stall_fill``
-     - A turn holder that waits for credit keeps the turn, and the classes that fill beside it take the
-       space in their own rotation, which ignores their weights. Two classes of weights 4 and 2 beside a
-       stalled holder get 0.500 and 0.500 of the words during 20 stalls of 2,000 cycles, against 0.667 and
-       0.333. Weighting them needs the turn to move among them while the holder waits, which changes the
-       turn decision at the slot, and is not built. The debt that each of them carries out of a stall is
-       limited to one quantum, so after the stall the shares follow the weights again
-       (``link_tx_wrr_stall``).
+       is not built. With ``0x111111f1`` class 1 often waits for its 32 receive lines of credit, and the
+       other classes then take fill turns of a quantum each, so a class that joins waits for the fill
+       turns of the others (55 slots allowed). Before the fill turn they took one segment each in
+       rotation, and the same case measured 30 slots.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit c47cf76 (with the WRR turn and the packer word rotation)
        meets setup with +227.5 ps (212,391 cells, 39,062.4 um2); the paths from ``i_abort`` no longer

@@ -80,7 +80,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | longest gap without payload after an injected error, same run | 184 cycles | `REPLAY_TIMEOUT` + 32 | `make test TEST=mode_walk.req` |
 | stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 95.87% | 97% | `make test TEST=stream_goodput` (known miss) |
 | stream goodput, same, four channels | 97.79% | 97% | `make test TEST=stream_goodput` |
-| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 95.65% of the error-free run | 95% | `make test TEST=replay_goodput` (seed 7 gives 95.29%, seed 8 96.03%) |
+| replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 95.77% of the error-free run | 95% | `make test TEST=replay_goodput` (seed 7 gives 95.48%, seed 8 96.04%) |
 | LL latency, back-to-back LL messages | 13 cycles | 14 | `make test TEST=dr5_ll_b2b` |
 | AXI single-beat writes and reads accepted per offered cycle | 1.00 and 1.00 | 1.00 | `make test TEST=axi_single_beat` (seeds 1 to 8) |
 | AXI requests open at a link-down, last answer after the link-down | at most 2 cycles over owed beats plus stalls | 2 (`interface.rst`) | `make test TEST=axi_drain_slow` and the drain check of every top-level test |
@@ -100,12 +100,12 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | packer slot use, one stream channel, 1,024-byte packets, 16 parity | 97.76% | 97% | `make test TEST=link_tx_packer_1ch` |
 | packer slot use, four stream channels | 97.75% | 97% | `make test TEST=link_tx_packer` |
 | WRR shares, every class saturated | within 0.001 of the weight share | within 10% | `make test TEST=link_tx_wrr` |
-| WRR shares beside a class held by its own credit | class 1 0.624 against 0.682 | within 10% | `make test TEST=link_tx_wrr_ratio` |
+| WRR shares beside a class held by its own credit | class 1 0.665 against 0.682 | within 10% | `make test TEST=link_tx_wrr_ratio` |
 | WRR, a class that ran alone beside a class that joins it | class 1 0.757 against 0.748, no starvation; weight 1 joining weight 4, 0.203 against 0.200 | within 10% | `make test TEST=link_tx_wrr_ratio` |
-| WRR shares after credit stalls of the turn holder, weight 15 beside three classes of weight 2 | holder 0.718 against 0.714, debt carried out of a stall at most 127 words | within 10% | `make test TEST=link_tx_wrr_stall` |
-| WRR shares of two classes of weights 4 and 2 that fill beside a holder waiting for credit | 0.500 and 0.500 against 0.667 and 0.333 | within 10% | `make test TEST=link_tx_wrr_stall_fill` (known miss) |
+| WRR shares after credit stalls of the turn holder, weight 15 beside three classes of weight 2 | holder 0.715 against 0.714, debt carried out of a stall at most 97 words | within 10% | `make test TEST=link_tx_wrr_stall` |
+| WRR shares of two classes of weights 4 and 2 that fill beside a holder waiting for credit | 0.669 and 0.331 against 0.667 and 0.333 | within 10% | `make test TEST=link_tx_wrr_stall_fill` |
 | WRR, stream channel 0 runs alone, then AXI writes join it | 0.201 against 0.200 | within 10% | `make test TEST=wrr_return` (seeds 1 and 2) |
-| WRR service, first handshake to the class at the pins after it joins | 5 and 5 flit slots | 12 and 16 (2 + S, `interface.rst`) | `make test TEST=wrr_return` |
+| WRR service, first handshake to the class at the pins after it joins | 5 and 6 flit slots (5 and 5 on seed 2) | 12 and 16 (2 + S, `interface.rst`) | `make test TEST=wrr_return` |
 | bring-up time with a PARAM missed and a stuck lane each way | 1,075 cycles | 1,175 (1,115 + 3D + 2L) | `make test TEST=lane_train_bringup_bound` |
 | LL messages in flits read twice whole (16 whole-slot slips, payload and idle) not delivered exactly once | 0 of 8,974 | 0 | `make test TEST=ll_slot_slip` |
 | fresh LL messages in replayed flits aborted as repeats | 0 (287 committed) | 0 | `make test TEST=ll_in_replayed_flit` |
