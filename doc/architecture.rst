@@ -314,7 +314,8 @@ class a cycle after the pick, so the bookkeeping stays off the pick path. The tu
   other classes with words on offer, in the order of the turn and starting after the holder. The class
   that takes it gets its quantum and leads in the holder's place while that lasts, so the space the
   holder leaves is shared by weight. The fill turn passes at the first bulk beat of a flit, like the
-  turn, and its new holder leads that beat.
+  turn, and its new holder leads that beat. Until the first fill turn of a turn is given, the fill
+  holder of an earlier turn leads in the holder's place and is charged for its words as a fill.
 - When the turn passes after a fill turn, it goes back to the fill holder without a new quantum while
   that class has deficit left, and otherwise to the class after it. Every class thus gets one quantum
   per round, whether it uses it beside the stalled holder or in a turn of its own.
@@ -353,12 +354,14 @@ class of weight 1 beside a class of weight 4 then ran its debt to the floor, and
 0.295 of the words for it against 0.200.
 
 A ready class waits for at most one turn of each other competing class. A fill turn takes the place of
-its class's turn in that round, because the turn resumes at the fill holder. A turn of weight w spans at
-most ceil(64 w / 36) + 2 slots, because a flit with messages of 256 bytes or more gives its holder at
-least 36 words and the charges reach the turn decision up to two flits late. Two slots more cover the
-planning ahead. ``link_tx_wrr_bound`` measures the wait of every ready class and checks this bound. A turn is a
-whole flit at least, so a light class beside heavy ones waits for their whole turns, and shorter messages
-let the fills of other classes stretch a turn further.
+its class's turn in that round, because the turn resumes at the fill holder. This fails for a class that
+the fill turn passed over while it had nothing queued, which can wait for a second turn of the old holder
+(``known_issues.rst``). A turn of weight w spans at most ceil(64 w / 36) + 2 slots, because a flit with
+messages of 256 bytes or more gives its holder at least 36 words and the charges reach the turn decision
+up to two flits late. Two slots more cover the planning ahead. ``link_tx_wrr_bound`` measures the wait of
+every ready class and checks this bound. A turn is a whole flit at least, so a light class beside heavy
+ones waits for their whole turns, and shorter messages let the fills of other classes stretch a turn
+further.
 
 The decision of a slot takes ``i_abort`` a cycle late, and its beat selects come from the slot state, so
 ``i_tx_en`` reaches the class queue takes through one gate. This is safe because ``kd_train`` lowers

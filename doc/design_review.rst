@@ -559,3 +559,74 @@ drained by then, so the open part of Z1 concerns the unit rule alone.
      - Reworded with the decoder's in-order output and the latency budgets of ``architecture.rst``. No
        proof bounds the wait.
      - ``a_reuse_after_copy`` and ``a_reuse_after_retire`` in every run
+
+Fill turn of the bulk arbitration
+---------------------------------
+
+The fill turn (``architecture.rst``, bulk arbitration) shares the space that a holder waiting for credit
+leaves by weight, as the share rules of ``interface.rst`` ask. It changes no rule at the ports. It was
+reviewed from its proposal by a reviewer who had no part in it and worked from the requirements, the
+proposal and the specification, without the RTL. The review agreed that the share rules already ask for
+the weighted split, and found the rows below. W6 concerns the design before the fill turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - Weight 15 on classes 0 and 2 to 7, weight 1 on class 1, 16 parity, LL in every beat 0. Class 0
+       holds the turn and waits for credit, and the first fill turn skips class 1, which has nothing
+       queued. Class 1 fills its queue, classes 2 to 7 take fill turns, and class 0's credit returns. The
+       turn resumes at class 7 and then goes to class 0 with a new quantum, which is next after class 7,
+       before class 1. Class 1 waits for two turns of class 0, about 210 to 225 slots against 205.
+     - medium
+     - Open. A mask of the classes that took a fill quantum since the fill turn last passed the holder
+       would let the turn pass search from the class after the old holder and skip them. It is not built
+       (``known_issues.rst``).
+     - no test aims at it
+   * - W2
+     - A holder held by its credit to 70% of the words runs out of credit inside each flit. A fill turn is
+       given only at the first bulk beat of a flit, so none is given, and the fill holder of an earlier
+       turn leads the rest of each flit with no quantum for it. The rest of the beats go to the equal
+       fill rotation, so weights 4 and 2 beside it do not get 20% and 10%.
+     - medium
+     - Open. Letting no class lead before the first fill turn of a turn, and giving fill turns at any
+       bulk beat, are not built (``known_issues.rst``).
+     - no test
+   * - W3
+     - A fill holder with words queued but no credit at a flit start passes the fill turn and loses a
+       positive deficit, although it is not idle. If its credit returns a flit later, up to one fill
+       quantum is lost in that round.
+     - low
+     - Not changed. A fill holder passes with nothing on offer and loses its deficit whether its queue is
+       empty or its credit is out, which keeps every deficit at or below one quantum. The review could not
+       show a share outside 0.9 to 1.1 from it.
+     - no test
+   * - W4
+     - The holder waits and no other class is on offer. A fill pass without a candidate could give a
+       quantum to a class with nothing on offer, or leave ``fill_ran`` naming a class of an earlier turn.
+     - medium
+     - Already so in the RTL. A fill pass needs another class on offer, and ``fill_ran`` is set only by a
+       fill pass and cleared by every turn pass. The assertion the review asks for is not built.
+     - no test stalls every class at once
+   * - W5
+     - The assertion that no deficit exceeds 960 words cannot show a second quantum for a class of weight
+       7 or less, such as the weights 4 and 2 of ``link_tx_wrr_stall_fill``.
+     - low
+     - Open. An assertion that a quantum of either pass is added only to a spent deficit, which does not
+       depend on the weights, is not built. ``a_one_quantum`` (960 words) is the only check.
+     - ``a_one_quantum`` in the ``link_tx`` unit tests
+   * - W6
+     - At x8 with an LL message in beat 0 and in the window, a 16-parity flit gives the holder 20 bulk
+       words after up to three segment headers, not the 36 of the bound. With weight 15 on seven classes
+       and 1 on the waiting one, the wait is about 322 slots against 205.
+     - medium
+     - Open. The bound of ``interface.rst`` would need its turn term from the fewest words a flit of the
+       current format gives its holder, or a separate figure at x8 with the window in use. That is a
+       change of the specification (``known_issues.rst``).
+     - no test

@@ -121,6 +121,25 @@ Weaknesses found by reasoning or probes
 
    * - item
      - reason
+   * - WRR service bound beside a credit stall
+     - When the turn passes after a fill turn it resumes at the fill holder and goes on from there. A
+       class that the first fill turn skipped because it had nothing queued, and that became ready later,
+       can then wait for a second turn of the old holder, because that holder comes next after the last
+       fill holder. With weight 15 on seven classes and 1 on the waiting one this gives about 210 to 225
+       slots against the 205 of ``interface.rst`` (W1 in ``design_review.rst``). Before the fill turn the
+       fill rotation placed such a class within a few beats. Found by reasoning, no test aims at it.
+   * - Fill shares beside a holder held to part of each flit
+     - A fill turn is given only at the first bulk beat of a flit. When the holder's credit runs out
+       inside every flit, no fill turn is given in its turn. The fill holder of an earlier turn then leads
+       the rest of each flit without a quantum, and the rest of the beats go to the equal fill rotation,
+       so the classes beside such a holder do not share by weight (W2 in ``design_review.rst``). Weights 4
+       and 2 beside a holder held to 70% of the words would not get 20% and 10%. Found by reasoning, no
+       test measures it.
+   * - WRR service bound at x8 with both LL positions
+     - The turn term of the bound of ``interface.rst`` assumes 36 bulk words per flit for the holder. At
+       x8 with an LL message in beat 0 and in the window, a 16-parity flit gives it 20, so the wait can
+       reach about 322 slots against 205 (W6 in ``design_review.rst``). Found by reasoning, no test
+       measures it.
    * - Recovery gap
      - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
        which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
