@@ -41,19 +41,14 @@ Failing tests and missed targets
        Seed 1, which CI runs, passes. The cause has not been looked into.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
-       measures 18 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
-       weights, 30 with ``0x111111f1`` and 117 for class 0 beside seven classes of weight 15. A turn lasts
+       measures 16 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
+       weights, 44 with ``0x111111f1`` and 132 for class 0 beside seven classes of weight 15. A turn lasts
        at least one flit and up to a quantum of 64 words per unit of weight, so 8 slots needs a short
        capped segment for a class that has waited, placed at the start of a flit ahead of the holder. That
-       is not built.
-   * - ``link_tx_wrr_stall_fill``
-     - A turn holder that waits for credit keeps the turn, and the classes that fill beside it take the
-       space in their own rotation, which ignores their weights. Two classes of weights 4 and 2 beside a
-       stalled holder get 0.500 and 0.500 of the words during 20 stalls of 2,000 cycles, against 0.667 and
-       0.333. Weighting them needs the turn to move among them while the holder waits, which changes the
-       turn decision at the slot, and is not built. The debt that each of them carries out of a stall is
-       limited to one quantum, so after the stall the shares follow the weights again
-       (``link_tx_wrr_stall``).
+       is not built. With ``0x111111f1`` class 1 often waits for its 32 receive lines of credit, and the
+       other classes then take fill turns of a quantum each, so a class that joins waits for the fill
+       turns of the others (55 slots allowed). Before the fill turn they took one segment each in
+       rotation, and the same case measured 30 slots.
    * - Setup of the whole design
      - ``make synth UNIT=kd_adapter`` on commit 170c83e misses the clock by 48.6 ps at 14 endpoints, the
        outputs ``o_llv_index``, ``o_llv_tag`` and ``o_llv2_reason`` of the LL verdict lanes (-191.0 ps in
@@ -152,6 +147,25 @@ Weaknesses found by reasoning or probes
 
    * - item
      - reason
+   * - WRR service bound beside a credit stall
+     - When the turn passes after a fill turn it resumes at the fill holder and goes on from there. A
+       class that the first fill turn skipped because it had nothing queued, and that became ready later,
+       can then wait for a second turn of the old holder, because that holder comes next after the last
+       fill holder. With weight 15 on seven classes and 1 on the waiting one this gives about 210 to 225
+       slots against the 205 of ``interface.rst`` (W1 in ``design_review.rst``). Before the fill turn the
+       fill rotation placed such a class within a few beats. Found by reasoning, no test aims at it.
+   * - Fill shares beside a holder held to part of each flit
+     - A fill turn is given only at the first bulk beat of a flit. When the holder's credit runs out
+       inside every flit, no fill turn is given in its turn. The fill holder of an earlier turn then leads
+       the rest of each flit without a quantum, and the rest of the beats go to the equal fill rotation,
+       so the classes beside such a holder do not share by weight (W2 in ``design_review.rst``). Weights 4
+       and 2 beside a holder held to 70% of the words would not get 20% and 10%. Found by reasoning, no
+       test measures it.
+   * - WRR service bound at x8 with both LL positions
+     - The turn term of the bound of ``interface.rst`` assumes 36 bulk words per flit for the holder. At
+       x8 with an LL message in beat 0 and in the window, a 16-parity flit gives it 20, so the wait can
+       reach about 322 slots against 205 (W6 in ``design_review.rst``). Found by reasoning, no test
+       measures it.
    * - Recovery gap
      - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
        which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
