@@ -16,6 +16,7 @@ module kd_fv_tx_msgq
     input logic                   i_valid,
     input kd_line_t               i_line,
     input logic     [        4:0] i_take,
+    input logic                   i_take_en,
     input logic     [  MSG_W-1:0] i_plan_msg,
     input logic     [  IDX_W-1:0] i_probe_index,  // stream position of the probed word, held
     input logic     [PROBE_W-1:0] i_probe_value   // its value, held
@@ -46,6 +47,7 @@ module kd_fv_tx_msgq
       .i_line      (i_line),
       .o_win       (win),
       .i_take      (i_take),
+      .i_take_en   (i_take_en),
       .i_plan_msg  (i_plan_msg),
       .o_msg_exists(msg_exists),
       .o_msg_done  (msg_done),
@@ -53,6 +55,11 @@ module kd_fv_tx_msgq
       .o_msg_bytes (msg_bytes),
       .o_msg_head  (msg_head)
   );
+
+  // Words taken; the amount is free when the enable is low
+  logic [4:0] take;
+
+  assign take = i_take_en ? i_take : 5'd0;
 
   // PROBED WORD
   // One word at any stream position carries a chosen value and the others are free. The queue never looks
@@ -96,7 +103,7 @@ module kd_fv_tx_msgq
     for (int k = 0; k < 4; k++) begin
       msg = msg_done_r + MSG_W'(k);
       if (MSG_W'(msg - msg_done_r) < MSG_W'(msg_tail_r - msg_done_r) && msg_ended_r[msg] &&
-          IDX_W'(msg_end_r[msg] - out_index_r) < IDX_W'(i_take) && ends_taken == 3'(k))
+          IDX_W'(msg_end_r[msg] - out_index_r) < IDX_W'(take) && ends_taken == 3'(k))
         ends_taken = ends_taken + 3'd1;
     end
   end
@@ -111,7 +118,7 @@ module kd_fv_tx_msgq
       msg_tail_r   <= '0;
       msg_done_r   <= '0;
     end else begin
-      out_index_r <= out_index_r + IDX_W'(i_take);
+      out_index_r <= out_index_r + IDX_W'(take);
       msg_done_r  <= msg_done_r + MSG_W'(ends_taken);
       if (push && probe_in_line) begin
         probe_last_r  <= i_line.eom && (probe_in_rel == IDX_W'(push_words - 5'd1));
@@ -160,7 +167,7 @@ module kd_fv_tx_msgq
       win_start_r  <= out_index_r;
       pushed_q_r   <= in_index_r;
       seen_index_r <= pushed_q_r;
-      take_q       <= i_take;
+      take_q       <= take;
     end
   end
 
@@ -311,7 +318,7 @@ module kd_fv_tx_msgq
   assume property (@(posedge i_clk) !i_rst_n || i_link_down || !push || line_ok);
   // A take in the cycle before a link-down still has to fit the window shown next
   u_take_stored :
-  assume property (@(posedge i_clk) !i_rst_n || i_link_down || IDX_W'(i_take) <= in_index_r - out_index_r);
+  assume property (@(posedge i_clk) !i_rst_n || i_link_down || IDX_W'(take) <= in_index_r - out_index_r);
   u_take_shown :
   assume property (@(posedge i_clk) !i_rst_n || take_q <= win.avail);
 
@@ -355,7 +362,7 @@ module kd_fv_tx_msgq
   assume property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down) push |-> line_ok);
   u_take_stored :
   assume property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down)
-      IDX_W'(i_take) <= in_index_r - out_index_r);
+      IDX_W'(take) <= in_index_r - out_index_r);
   u_take_shown :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) take_q <= win.avail);
 

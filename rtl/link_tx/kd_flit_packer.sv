@@ -20,7 +20,8 @@ module kd_flit_packer
 
     // class queues
     input  kd_txq_t      [NUM_CLASSES-1:0]                i_win,
-    output logic         [NUM_CLASSES-1:0][          4:0] o_take,
+    output logic         [NUM_CLASSES-1:0][          4:0] o_take,      // words, ahead of o_take_en
+    output logic                                          o_take_en,
     output logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] o_plan_msg,
     output logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] o_sent_msg,
     input  kd_msg_desc_t [NUM_CLASSES-1:0]                i_desc0,
@@ -353,12 +354,26 @@ module kd_flit_packer
   assign use_dec = (dec_flit.kind == FK_NEW) && dec_flit.payload && plan[0].valid && !dec_flit.ll;
   assign plan_use = use_cur || (dec && use_dec);
 
+  // Take amount from the slot state alone
+  // The queues compute their next state from the amount while the decision settles, and the
+  // decision (o_take_en) only picks held or taken state at their registers. The half with LL in a
+  // window decided now never takes bulk in its beat 0, so the amount can use the registered flag.
+  logic [BEAT_IDX_W-1:0] take_beat;
+  logic [BEAT_IDX_W-1:0] take_idx;
+  logic take_ll_half;
+
+  assign take_beat = step2 ? phase_r[2:1] : phase_r[1:0];
+  assign take_idx = cur_flit_r.split ? {1'b0, take_beat[0]} : take_beat;
+  assign take_ll_half = (cur_flit_r.split && take_beat[1]) ? cur_flit_r.win : cur_flit_r.ll;
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (slot_on_r) o_take[c] = use_cur ? plan_sel.take[c] : 5'd0;
-      else o_take[c] = (dec && use_dec) ? plan[0].take[c] : 5'd0;
+      if (slot_on_r) o_take[c] = take_ll_half ? plan_ll[take_idx].take[c] : plan[take_idx].take[c];
+      else o_take[c] = plan[0].take[c];
     end
   end
+
+  assign o_take_en = plan_use;
 
   // SLOT ENGINE STATE
   always_ff @(posedge i_clk) begin
@@ -911,6 +926,9 @@ module kd_flit_packer
   a_take_selects :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       plan_use |-> p_valid && p_flit.kind == FK_NEW && p_flit.payload && !(p_flit.ll && p_beat == 2'd0));
+  // the amount formed ahead of the decision is the one of the beat it selects
+  a_take_amount :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_en |-> o_take == plan_sel.take);
   // a fragment never wraps past the end of its class window, so one rotation places all of it
   a_fragment_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

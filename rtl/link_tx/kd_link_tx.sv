@@ -64,6 +64,7 @@ module kd_link_tx
   // CLASS QUEUES
   kd_txq_t      [NUM_CLASSES-1:0]                win;
   logic         [NUM_CLASSES-1:0][          4:0] take;
+  logic                                          take_en;
   logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] plan_msg;
   logic         [NUM_CLASSES-1:0][MSG_PTR_W-1:0] sent_msg;
   kd_msg_desc_t [NUM_CLASSES-1:0]                desc0;
@@ -87,6 +88,7 @@ module kd_link_tx
         .i_line      (i_cls_line[c]),
         .o_win       (win[c]),
         .i_take      (take[c]),
+        .i_take_en   (take_en),
         .i_plan_msg  (plan_msg[c]),
         .o_msg_exists(msg_exists),
         .o_msg_done  (msg_done),
@@ -141,6 +143,7 @@ module kd_link_tx
       .i_wrr_weights      (i_wrr_weights),
       .i_win              (win),
       .o_take             (take),
+      .o_take_en          (take_en),
       .o_plan_msg         (plan_msg),
       .o_sent_msg         (sent_msg),
       .i_desc0            (desc0),

@@ -18,7 +18,8 @@ module kd_tx_msgq
 
     // word window to the packer; a take moves the window seen two cycles later
     output kd_txq_t       o_win,
-    input  logic    [4:0] i_take,
+    input  logic    [4:0] i_take,    // words to take, valid ahead of i_take_en
+    input  logic          i_take_en, // late decision, picks taken or held state
 
     // message descriptors for the planner
     input logic [MSG_W-1:0] i_plan_msg,
@@ -70,15 +71,22 @@ module kd_tx_msgq
 
   // POINTER UPDATE
   // Up to three lines can empty in one cycle: the tail of one message crossing a line end, then a short next message.
+  // The state after a take of i_take words is computed beside the held state, and i_take_en picks one
+  // at the registers. The enable comes from the late slot decision and passes no arithmetic.
   logic [PTR_W-1:0] idx[5];
   logic [4:0] words_at[5];
   logic [6:0] cum[5];  // words from the head position to the end of line k
   logic [1:0] pops;
+  logic [3:0] offset_take;
   logic [3:0] offset_nxt;
+  logic [PTR_W-1:0] head_take;
   logic [PTR_W-1:0] head_nxt;
   logic [CNT_W-1:0] count_nxt;
   logic [CNT_W-1:0] count_after_pop;
-  logic [2:0] eom_pops;
+  logic [CNT_W-1:0] count_after_take;
+  logic [2:0] eom_pops_take;
+  logic [6:0] rem0_take;
+  logic [6:0] rem01_take;
   logic [6:0] rem0_nxt;
   logic [6:0] rem01_nxt;
 
@@ -93,28 +101,35 @@ module kd_tx_msgq
 
   always_comb begin
     pops = 2'd0;
-    offset_nxt = offset_r + i_take[3:0];
-    eom_pops = 3'd0;
+    offset_take = offset_r + i_take[3:0];
+    eom_pops_take = 3'd0;
     if (i_take != 5'd0 && 7'(i_take) >= cum[2] && count_r >= CNT_W'(3)) begin
       pops = 2'd3;
-      offset_nxt = 4'd0;
-      eom_pops = 3'(line_eom_r[idx[0]]) + 3'(line_eom_r[idx[1]]) + 3'(line_eom_r[idx[2]]);
+      offset_take = 4'd0;
+      eom_pops_take = 3'(line_eom_r[idx[0]]) + 3'(line_eom_r[idx[1]]) + 3'(line_eom_r[idx[2]]);
     end else if (i_take != 5'd0 && 7'(i_take) >= cum[1] && count_r >= CNT_W'(2)) begin
       pops = 2'd2;
-      offset_nxt = 4'(7'(i_take) - cum[1]);
-      eom_pops = 3'(line_eom_r[idx[0]]) + 3'(line_eom_r[idx[1]]);
+      offset_take = 4'(7'(i_take) - cum[1]);
+      eom_pops_take = 3'(line_eom_r[idx[0]]) + 3'(line_eom_r[idx[1]]);
     end else if (i_take != 5'd0 && 7'(i_take) >= cum[0]) begin
       pops = 2'd1;
-      offset_nxt = 4'(7'(i_take) - cum[0]);
-      eom_pops = 3'(line_eom_r[idx[0]]);
+      offset_take = 4'(7'(i_take) - cum[0]);
+      eom_pops_take = 3'(line_eom_r[idx[0]]);
     end
-    rem0_nxt  = cum[3'(pops)] - 7'(i_take);
-    rem01_nxt = cum[3'(pops)+3'd1] - 7'(i_take);
+    rem0_take  = cum[3'(pops)] - 7'(i_take);
+    rem01_take = cum[3'(pops)+3'd1] - 7'(i_take);
   end
 
-  assign head_nxt = head_r + PTR_W'(pops);
-  assign count_after_pop = count_r - CNT_W'(pops);
-  assign count_nxt = count_after_pop + CNT_W'(push);
+  assign head_take = head_r + PTR_W'(pops);
+  assign count_after_take = count_r - CNT_W'(pops);
+
+  // held or taken
+  assign offset_nxt = i_take_en ? offset_take : offset_r;
+  assign rem0_nxt = i_take_en ? rem0_take : cum[0];
+  assign rem01_nxt = i_take_en ? rem01_take : cum[1];
+  assign head_nxt = i_take_en ? head_take : head_r;
+  assign count_after_pop = i_take_en ? count_after_take : count_r;
+  assign count_nxt = i_take_en ? count_after_take + CNT_W'(push) : count_r + CNT_W'(push);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_down) begin
@@ -136,15 +151,18 @@ module kd_tx_msgq
   // window word from the next read slot, so the data arrives with the window registers.
   logic [SLOT_W-1:0] wr_slot_r;  // slot of the next word pushed
   logic [SLOT_W-1:0] rd_slot_r;  // slot of the next word taken
+  logic [SLOT_W-1:0] rd_slot_take;
   logic [SLOT_W-1:0] rd_slot_nxt;
   logic [WORDS-1:0] col_wr_en;
   logic [WORDS-1:0][PTR_W-1:0] col_wr_row;
   words_t col_wr_data;
   logic [WORDS-1:0] col_rd_en;
   logic [WORDS-1:0][PTR_W-1:0] col_rd_row;
+  logic [WORDS-1:0][COL_W-1:0] col_sel_nxt;
   words_t col_rd_data;
 
-  assign rd_slot_nxt = rd_slot_r + SLOT_W'(i_take);
+  assign rd_slot_take = rd_slot_r + SLOT_W'(i_take);
+  assign rd_slot_nxt  = i_take_en ? rd_slot_take : rd_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_down) begin
@@ -157,16 +175,26 @@ module kd_tx_msgq
   end
 
   // A column skips its read when it is written in the same cycle. Its word was pushed in this
-  // cycle, so no window shows it yet, and the macros leave such a read undefined.
+  // cycle, so no window shows it yet, and the macros leave such a read undefined. Read rows, read
+  // enables and column selects are formed for both slots and picked by the take enable last.
   always_comb begin
     for (int c = 0; c < WORDS; c++) begin
       logic [COL_W-1:0] word;
+      logic [PTR_W-1:0] row_hold;
+      logic [PTR_W-1:0] row_take;
+      logic en_hold;
+      logic en_take;
       word = COL_W'(c) - wr_slot_r[COL_W-1:0];
       col_wr_en[c] = push && (5'(word) < push_words);
       col_wr_row[c] = wr_slot_r[SLOT_W-1:COL_W] + PTR_W'(COL_W'(c) < wr_slot_r[COL_W-1:0]);
       col_wr_data[c] = i_line.data[32*word+:32];
-      col_rd_row[c] = rd_slot_nxt[SLOT_W-1:COL_W] + PTR_W'(COL_W'(c) < rd_slot_nxt[COL_W-1:0]);
-      col_rd_en[c] = !(col_wr_en[c] && col_wr_row[c] == col_rd_row[c]);
+      row_hold = rd_slot_r[SLOT_W-1:COL_W] + PTR_W'(COL_W'(c) < rd_slot_r[COL_W-1:0]);
+      row_take = rd_slot_take[SLOT_W-1:COL_W] + PTR_W'(COL_W'(c) < rd_slot_take[COL_W-1:0]);
+      en_hold = !(col_wr_en[c] && col_wr_row[c] == row_hold);
+      en_take = !(col_wr_en[c] && col_wr_row[c] == row_take);
+      col_rd_row[c] = i_take_en ? row_take : row_hold;
+      col_rd_en[c] = i_take_en ? en_take : en_hold;
+      col_sel_nxt[c] = i_take_en ? rd_slot_take[COL_W-1:0] + COL_W'(c) : rd_slot_r[COL_W-1:0] + COL_W'(c);
     end
   end
 
@@ -203,7 +231,7 @@ module kd_tx_msgq
       count_win_r <= '0;
     end else begin
       head_win_r <= head_nxt;
-      for (int j = 0; j < WORDS; j++) col_sel_r[j] <= rd_slot_nxt[COL_W-1:0] + COL_W'(j);
+      col_sel_r <= col_sel_nxt;
       rem0_r <= rem0_nxt;
       rem01_r <= rem01_nxt;
       count_win_r <= count_after_pop;
@@ -261,16 +289,18 @@ module kd_tx_msgq
   logic [MSG_W-1:0] msg_tail_r;
   logic [PTR_W-1:0] msg_open;
   logic msg_open_valid;
+  logic [MSG_W-1:0] msg_head_take;
 
   assign msg_open = PTR_W'(msg_tail_r - MSG_W'(1));
   assign msg_open_valid = (msg_tail_r != msg_head_r) && !msg_done_r[msg_open];
+  assign msg_head_take = msg_head_r + MSG_W'(eom_pops_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_down) begin
       msg_head_r <= '0;
       msg_tail_r <= '0;
     end else begin
-      msg_head_r <= msg_head_r + MSG_W'(eom_pops);
+      if (i_take_en) msg_head_r <= msg_head_take;
       if (push && i_line.som) msg_tail_r <= msg_tail_r + MSG_W'(1);
     end
   end
@@ -314,7 +344,18 @@ module kd_tx_msgq
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ready);
   a_take_le_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down) 7'(i_take) <= cum[2]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down) i_take_en |-> 7'(i_take) <= cum[2]);
+  // without the enable every read pointer holds, whatever the amount
+  a_hold_without_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_down) !i_take_en |=> $stable(
+      head_r
+  ) && $stable(
+      offset_r
+  ) && $stable(
+      rd_slot_r
+  ) && $stable(
+      msg_head_r
+  ));
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_msg_bound :

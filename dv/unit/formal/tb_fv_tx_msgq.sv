@@ -16,6 +16,7 @@ module tb_fv_tx_msgq;
   logic i_valid;
   kd_line_t i_line;
   logic [4:0] i_take;
+  logic i_take_en;
   logic [MSG_W-1:0] i_plan_msg;
   logic [IDX_W-1:0] i_probe_index;
   logic [31:0] i_probe_value;
@@ -29,6 +30,7 @@ module tb_fv_tx_msgq;
       .i_valid      (i_valid),
       .i_line       (i_line),
       .i_take       (i_take),
+      .i_take_en    (i_take_en),
       .i_plan_msg   (i_plan_msg),
       .i_probe_index(i_probe_index),
       .i_probe_value(i_probe_value)
@@ -89,6 +91,7 @@ module tb_fv_tx_msgq;
     i_valid = 1'b0;
     i_line = '0;
     i_take = '0;
+    i_take_en = 1'b0;
     i_plan_msg = '0;
     words = 0;
     for (int epoch = 0; epoch < EPOCHS; epoch++) begin
@@ -96,6 +99,7 @@ module tb_fv_tx_msgq;
       i_rst_n = 1'b0;
       i_valid = 1'b0;
       i_take = '0;
+      i_take_en = 1'b0;
       i_probe_index = IDX_W'($urandom_range(0, 600));
       i_probe_value = {~i_probe_index, i_probe_index};
       stream = 0;
@@ -123,10 +127,12 @@ module tb_fv_tx_msgq;
           i_link_down = 1'b1;
           for (int d = 0; d < int'(down); d++) begin
             i_take = 5'($urandom_range(0, 16));
+            i_take_en = 1'($urandom);
             @(negedge i_clk);
           end
           i_link_down = 1'b0;
           i_take = '0;
+          i_take_en = 1'b0;
           stream++;
           in_index = 0;
           out_index = 0;
@@ -184,8 +190,10 @@ module tb_fv_tx_msgq;
 
         // packer: only words that the next window shows, which are those beyond the last take
         room = (32'(harness.win.avail) > prev_take) ? 32'(harness.win.avail) - prev_take : 0;
-        i_take = ($urandom_range(0, 2) == 0) ? 5'd0 : 5'($urandom_range(0, room));
-        prev_take = i_take;
+        // an amount without the enable is any value and takes nothing
+        i_take_en = ($urandom_range(0, 2) != 0);
+        i_take = i_take_en ? 5'($urandom_range(0, room)) : 5'($urandom_range(0, 16));
+        prev_take = i_take_en ? i_take : 5'd0;
         i_plan_msg = MSG_W'($urandom);
       end
     end

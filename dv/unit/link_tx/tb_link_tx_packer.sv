@@ -26,6 +26,7 @@ module tb_link_tx_packer;
   kd_line_t [NC-1:0] cls_line;
   kd_txq_t [NC-1:0] win;
   logic [NC-1:0][4:0] take;
+  logic take_en;
   logic [NC-1:0][MSG_PTR_W-1:0] plan_msg;
   kd_msg_desc_t [NC-1:0] desc0;
   kd_msg_desc_t [NC-1:0] desc1;
@@ -85,6 +86,7 @@ module tb_link_tx_packer;
         .i_line      (cls_line[c]),
         .o_win       (win[c]),
         .i_take      (take[c]),
+        .i_take_en   (take_en),
         .i_plan_msg  (plan_msg[c]),
         .o_msg_exists(exists),
         .o_msg_done  (done),
@@ -110,6 +112,7 @@ module tb_link_tx_packer;
       .i_wrr_weights      (wrr_weights),
       .i_win              (win),
       .o_take             (take),
+      .o_take_en          (take_en),
       .o_plan_msg         (plan_msg),
       .o_sent_msg         (),
       .i_desc0            (desc0),
@@ -706,12 +709,12 @@ module tb_link_tx_packer;
         for (int c = 0; c < NC; c++) miss[c] = class_ready(c) ? miss[c] + 1 : 0;
       end
       for (int c = 0; c < NC; c++) begin
-        if (take[c] != 5'd0) begin
+        if (take_en && take[c] != 5'd0) begin
           if (miss[c] > wait_max[c]) wait_max[c] = miss[c];
           miss[c] = 0;
         end
         if (cls_valid[c] && cls_ready[c]) queued_words[c] += (int'(cls_line[c].bytes) + 4) / 4;
-        queued_words[c] -= int'(take[c]);
+        if (take_en) queued_words[c] -= int'(take[c]);
       end
       if (peer_credit_valid) reported_freed[peer_credit_class] = int'(peer_credit_count);
     end
