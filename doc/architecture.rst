@@ -82,6 +82,13 @@ column reads one word per cycle. A column's read address is formed from the pack
 cycle, so a take still moves the window seen two cycles later. Word counts, ends and byte counts of the
 lines stay in flops.
 
+The packer gives the queues the word count of a take (``o_take``, one per class) apart from its enable
+(``o_take_en``, one for all classes). The count comes from the plan and the slot state, while the enable
+comes from the slot decision, which waits for ``i_ll_valid`` and the replay and control requests. Each
+queue computes its pointers, window registers and column read addresses both for the take and for no
+take, and the enable picks one of the two at the registers and at the RAM address pins. The enable
+therefore passes no compare or subtraction, and the count is ignored while the enable is low.
+
 Transmit path
 -------------
 
@@ -346,7 +353,7 @@ whole flit at least, so a light class beside heavy ones waits for their whole tu
 let the fills of other classes stretch a turn further.
 
 The decision of a slot takes ``i_abort`` a cycle late, and its beat selects come from the slot state, so
-``i_tx_en`` reaches the class queue takes through one gate. This is safe because ``kd_train`` lowers
+``i_tx_en`` reaches the take enable of the class queues through one gate. This is safe because ``kd_train`` lowers
 ``tx_en`` in the cycle in which it raises the abort and keeps it low in the next one (asserted in
 ``kd_flit_packer``), so no flit can be decided in either cycle. The flit in flight is still cut by the
 abort of its own cycle, and the replay controller still takes the abort in its own cycle.

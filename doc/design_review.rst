@@ -421,9 +421,10 @@ a corrected beat 2 of an idle flit with a window message.
      - The estimate above includes the receive side. Both units go through ``make synth`` before the
        format is fixed.
      - ``make synth UNIT=kd_link_tx`` and ``make synth UNIT=kd_link_rx`` on commit 170c83e. The transmit
-       unit has 216,193 cells and 39,495.2 um2 and misses setup by 24.3 ps from ``i_ll_valid`` (a known
-       issue), 3,802 cells and 432.8 um2 more than on commit c47cf76, a difference that also holds the
-       WRR debt limit. The receive unit has 377,202 cells and 63,248.8 um2 with +5.2 ps. Its
+       unit has 216,193 cells and 39,495.2 um2 and misses setup by 24.3 ps from ``i_ll_valid``, 3,802 cells
+       and 432.8 um2 more than on commit c47cf76, a difference that also holds the WRR debt limit. With
+       the separate take enable of the class queues (commit 5816c03) it meets setup with +262.5 ps
+       (226,320 cells, 40,433.3 um2). The receive unit has 377,202 cells and 63,248.8 um2 with +5.2 ps. Its
        ``kd_ll_join`` holds 2,681 flip-flops and 2,902.4 um2, and the joiner's eight-entry final copy
        queue 3,749 flip-flops and 2,856.3 um2. The window is not counted apart from the other changes of
        the joiner.

@@ -225,7 +225,7 @@ Transmit class queue
 The harness follows the window timing of ``kd_tx_msgq``: the window in a cycle starts after the takes up to
 two cycles back and shows lines pushed up to three cycles back. The line source sends full lines except the
 last of a message and marks SOM and EOM in message order. A take uses only words that the next window
-shows. ``i_link_down`` is free. While it is high the line source and the takes are unconstrained, and the
+shows. The take count is free while the take enable is low, and the model then takes nothing. ``i_link_down`` is free. While it is high the line source and the takes are unconstrained, and the
 model starts a new stream at word 0 and message 0, so every property also covers the first messages after a
 link-down. The induction invariants read the probe's row of each column RAM through the wrapper's
 simulation array, and the column's read register when the probe lies in the next window.
@@ -552,7 +552,8 @@ was never reached.
        runs; a timeout during a replay, one at timeout 0, a stopped timer, and retrain requests after a
        timeout and after a NAK must occur
    * - ``formal_tx_msgq``
-     - 60 runs of random messages and takes; every taken word is checked against its label. Every other run
+     - 60 runs of random messages and takes, a third of the cycles with a random count and the take enable
+       low; every taken word is checked against its label. Every other run
        takes the link down for 1 to 4 cycles, with stray takes, in a message whose start has been taken,
        and checks that the queue is empty afterwards and that the next stream starts on a message boundary
    * - ``formal_rx_msgbuf``

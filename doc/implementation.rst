@@ -144,9 +144,10 @@ Synthesis results
 Slow corner, ideal clock, before placement. Slack is the worst setup slack, and the worst path is given with
 its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``. The
 per-instance slack of ``kd_rs_dec`` was taken again with ``FROM=kd_rs_dec`` on the netlist of that run,
-because the instance breakdown was added to the report after it. The ``kd_link_tx``,
-``kd_link_rx`` and ``kd_adapter`` rows are from runs on the RTL of commit 170c83e, with the LL window at
-x8. On a shared machine the two units took 12 and 29 minutes of wall time with ``NUM_CORES=2``, with at
+because the instance breakdown was added to the report after it. The ``kd_link_rx`` and ``kd_adapter``
+rows are from runs on the RTL of commit 170c83e, with the LL window at x8, and the ``kd_link_tx`` row is
+from commit 5816c03, which adds the separate take enable of the class queues. On a shared machine
+``kd_link_tx`` took 16 minutes and ``kd_link_rx`` 29 minutes of wall time with ``NUM_CORES=2``, with at
 most 1.0 and 1.6 GB resident, and the whole design 1 hour 20 minutes, 75 minutes of it in the Yosys step,
 with at most 3.7 GB resident in one process (``/usr/bin/time -v``).
 
@@ -164,10 +165,10 @@ with at most 3.7 GB resident in one process (``/usr/bin/time -v``).
      - +447.6
      - ``g_fast[0].u_fast/c_log_y2_r[0]`` to ``o_status[315]`` (32)
    * - ``kd_link_tx``
-     - 216,193 (16 ``fakeregfile_128x64``, 128 ``fakeregfile_32x46``)
-     - 39,495.2
-     - -24.3
-     - ``i_ll_valid`` to ``g_class[3].u_msgq/rem0_r[5]`` (32)
+     - 226,320 (16 ``fakeregfile_128x64``, 128 ``fakeregfile_32x46``)
+     - 40,433.3
+     - +262.5
+     - ``g_class[7].u_msgq/msg_tail_r[1]`` to ``u_packer/u_plan/u_offer/o_offer[376]`` (34)
    * - ``kd_link_rx``
      - 377,202 (54 ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``)
      - 63,248.8
@@ -183,6 +184,40 @@ with at most 3.7 GB resident in one process (``/usr/bin/time -v``).
      - 161,153.2
      - -48.6
      - ``u_link_rx.u_crc_fix/o_slot[1]`` to ``o_llv_index[1]`` (31)
+
+On commit 170c83e ``kd_link_tx`` missed the clock by 24.3 ps (216,193 cells, 39,495.2 um2) at bit 5 of
+``rem0_r`` in class queues 3, 1 and 2 (32 levels). Those paths started at ``i_ll_valid`` with its port delay
+of 624.9 ps and ran through the slot decision of the packer, which gated every class queue take, then
+through seven buffers and the line compare and subtraction that give ``rem0_r``. The packer now drives
+the take count of each class from the plan and the slot state alone and the decision as one take enable.
+Each queue computes its next state for the take beside the held state, and the enable picks one of them at
+its registers and at the read addresses of its column RAMs. The path from ``i_ll_valid`` now ends at a
+read address of class queue 7 with +304.4 ps (23 levels). The worst path of the unit, from the message
+tail of class queue 7 into the offer register of the planner, does not pass the changed logic. The packer
+had +305.6 ps on that commit. The unit grew by 10,127 cells and 938.1 um2 against commit 170c83e. The
+worst slack per instance is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance of ``kd_link_tx``
+     - worst slack (ps)
+   * - ``u_packer``
+     - +262.5
+   * - ``g_class[7]``
+     - +304.4
+   * - ``g_class[1]``, ``g_class[2]``, ``g_class[3]``
+     - +314.6
+   * - ``g_class[4]``
+     - +331.6
+   * - ``g_class[5]``, ``g_class[6]``
+     - +350.7
+   * - ``g_class[0]``
+     - +354.0
+   * - registers and outputs of the top level
+     - +482.9
+   * - ``u_retry``
+     - +506.8
 
 The timing report also gives the worst slack of the endpoints inside each instance below the top. For the
 decoder:
@@ -266,8 +301,8 @@ decoder held the worst path of the design at +46.5 ps, from ``c_log_sigma_r`` to
 short idle flits. The worst endpoint of ``u_link_tx`` has +238.0 ps, from the tail pointer of class queue
 2 through ``kd_pack_offer`` into its ``o_offer`` register, against +87.0 ps on commit 1d72e96. Inside the
 design ``i_ll_valid`` of ``u_link_tx`` comes from a register of ``u_ll_port``, so the miss of the unit on
-its own constraints does not appear here. Hold slack before clock tree synthesis is -17.4 ps and is not
-used.
+its own constraints on the same commit does not appear here. Hold slack before clock tree synthesis is
+-17.4 ps and is not used.
 
 The first run of the whole design missed the clock at nine endpoints in the class queues of ``u_link_tx``
 (classes 4 to 7), by 8.5 to 29.7 ps, with 1,038,944 cells. Each of those paths started at the reset input:

@@ -60,19 +60,11 @@ Failing tests and missed targets
        used in full at x16. The worst path has 31 levels. The fix to build is in the RTL: the joiner
        takes the slot of the next term a cycle early from ``kd_crc_fix`` and registers it one-hot or in
        copies, so that no select bit fans out over every table entry. No timing exception is taken.
-   * - ``kd_link_tx`` on its own constraints
-     - ``make synth UNIT=kd_link_tx`` on commit 170c83e, with the LL window at x8, misses setup by 24.3 ps
-       (216,193 cells with 144 register files, 39,495.2 um2). Three endpoints fail, bit 5 of ``rem0_r`` in
-       class queues 3, 1 and 2 (-24.3, -19.6 and -19.6 ps, 32 levels). Each path starts at ``i_ll_valid``
-       at its port delay of 624.9 ps and runs through the slot decision of the packer, which gates every
-       class queue take with it, so the gate reaches the queues through seven buffers and then the line
-       compare and the subtraction that give ``rem0_r``. The fix is to be made in the RTL: the packer gives
-       the take of the plan and its enable apart, and each queue computes its next state from the take and
-       selects it with the enable at its registers. That is not built. Commit c47cf76, before the window,
-       met setup with +227.5 ps (212,391 cells, 39,062.4 um2). Hold before placement is -17.4 ps on a
-       register of ``kd_credit_report`` fed straight from an input port, which the hold repair of a layout
-       must cover. Inside the whole design on the same commit ``i_ll_valid`` comes from a register of
-       ``kd_ll_port``, and the worst endpoint of ``u_link_tx`` has +238.0 ps.
+   * - Hold before placement in ``kd_link_tx``
+     - ``make synth UNIT=kd_link_tx`` on commit 5816c03 meets setup with +262.5 ps (226,320 cells with 144
+       register files, 40,433.3 um2). Its timing before placement shows -17.4 ps of hold slack on a
+       register of ``kd_credit_report`` fed straight from an input port, which the hold repair of a
+       layout must cover.
    * - Layout
      - ``make pnr`` passes for ``kd_regs``, ``kd_ll_port`` (commit 376249f), ``kd_credit_report``,
        ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream`` (second attempt, commit cf8b963,
