@@ -403,7 +403,7 @@ one proof running side by side.
    * - retry_timer ``prove``, ``cover``
      - 3, 3
    * - tx_msgq ``window``, ``messages``, ``order``, ``cover``
-     - 137, 177, 193, 147
+     - 97, 251, 354, 359
    * - rx_msgbuf ``control``, ``order``, ``cover``
      - 13, 584, 18
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
@@ -434,9 +434,11 @@ seconds before it. With ``FORMAL_JOBS=1`` the ``cover_wr`` engine waited for ``p
 about a second. A whole ``make formal`` without ``axi_otab`` took 5 minutes 42 seconds while the
 load average of the machine fell from 17 to 3, and 18 minutes at a load average of 20 to 35, so the times
 grow with load. Every task has a time limit of 30 minutes (``timeout`` in its ``.sby`` file), and a task
-that reaches it fails. The ``tx_msgq`` times are those of the queue with its column RAMs at a load average
-of about 30. At a load average of 45 its ``window`` and ``messages`` tasks took 464 and 415 seconds, and
-``order`` and ``cover`` reached the 30-minute limit and failed that run.
+that reaches it fails. The ``tx_msgq`` times are those of the queue with its separate take enable, from
+``formal/run.sh tx_msgq`` with its four tasks side by side at a load average of 20 to 24. Before the take
+enable they were 137, 177, 193 and 147 seconds at a load average of about 30, and at a load average of 45
+the ``window`` and ``messages`` tasks took 464 and 415 seconds, while ``order`` and ``cover`` reached the
+30-minute limit and failed that run.
 
 With the parallel runner (``make formal FORMAL_JOBS=1 FORMAL_PARALLEL=2``) at a load average of 30 to 38,
 with memory nearly exhausted by other builds, ``ack``, ``fifo`` and ``retry`` passed every task within 30
