@@ -226,7 +226,7 @@ Transmit class queue
 The harness follows the window timing of ``kd_tx_msgq``: the window in a cycle starts after the takes up to
 two cycles back and shows lines pushed up to three cycles back. The line source sends full lines except the
 last of a message and marks SOM and EOM in message order. A take uses only words that the next window
-shows. ``i_link_down`` is free. While it is high the line source and the takes are unconstrained, and the
+shows. The take count is free while the take enable is low, and the model then takes nothing. ``i_link_down`` is free. While it is high the line source and the takes are unconstrained, and the
 model starts a new stream at word 0 and message 0, so every property also covers the first messages after a
 link-down. The induction invariants read the probe's row of each column RAM through the wrapper's
 simulation array, and the column's read register when the probe lies in the next window.
@@ -429,7 +429,7 @@ one proof running side by side.
    * - retry_timer ``prove``, ``cover``
      - 3, 3
    * - tx_msgq ``window``, ``messages``, ``order``, ``cover``
-     - 137, 177, 193, 147
+     - 97, 251, 354, 359
    * - rx_msgbuf ``control``, ``order``, ``cover``
      - 13, 584, 18
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
@@ -465,9 +465,11 @@ seconds before it. With ``FORMAL_JOBS=1`` the ``cover_wr`` engine waited for ``p
 about a second. A whole ``make formal`` without ``axi_otab`` took 5 minutes 42 seconds while the
 load average of the machine fell from 17 to 3, and 18 minutes at a load average of 20 to 35, so the times
 grow with load. Every task has a time limit of 30 minutes (``timeout`` in its ``.sby`` file), and a task
-that reaches it fails. The ``tx_msgq`` times are those of the queue with its column RAMs at a load average
-of about 30. At a load average of 45 its ``window`` and ``messages`` tasks took 464 and 415 seconds, and
-``order`` and ``cover`` reached the 30-minute limit and failed that run.
+that reaches it fails. The ``tx_msgq`` times are those of the queue with its separate take enable, from
+``formal/run.sh tx_msgq`` with its four tasks side by side at a load average of 20 to 24. Before the take
+enable they were 137, 177, 193 and 147 seconds at a load average of about 30, and at a load average of 45
+the ``window`` and ``messages`` tasks took 464 and 415 seconds, while ``order`` and ``cover`` reached the
+30-minute limit and failed that run.
 
 With the parallel runner (``make formal FORMAL_JOBS=1 FORMAL_PARALLEL=2``) at a load average of 30 to 38,
 with memory nearly exhausted by other builds, ``ack``, ``fifo`` and ``retry`` passed every task within 30
@@ -583,7 +585,8 @@ was never reached.
        runs; a timeout during a replay, one at timeout 0, a stopped timer, and retrain requests after a
        timeout and after a NAK must occur
    * - ``formal_tx_msgq``
-     - 60 runs of random messages and takes; every taken word is checked against its label. Every other run
+     - 60 runs of random messages and takes, a third of the cycles with a random count and the take enable
+       low; every taken word is checked against its label. Every other run
        takes the link down for 1 to 4 cycles, with stray takes, in a message whose start has been taken,
        and checks that the queue is empty afterwards and that the next stream starts on a message boundary
    * - ``formal_rx_msgbuf``
