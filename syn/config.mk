@@ -37,11 +37,26 @@ ifneq ($(filter $(DESIGN_NAME),kd_ll_port),)
 export CORE_UTILIZATION   = 20
 endif
 
+# kd_axi_mgr has 2,873 pins on about 3,500 um2 of cells (its share of the bridge in synthesis). At 40% its
+# edge holds about 1.35 times its pins, which leaves no room for an error in that estimate. At 30% it holds
+# about 1.55 times.
+ifneq ($(filter $(DESIGN_NAME),kd_axi_mgr),)
+export CORE_UTILIZATION   = 30
+endif
+
 # kd_stream has 5,343 pins (four 520-bit lines each way) on 2,065 um2 of cells. On M4 and M5 alone its pins
 # needed a core at 2%, and the detailed router grew past 16 GB on that area. M6 and M7 add a pin every 128 nm,
 # so 293 um of edge holds the pins, and at 20% the core edge is 1.4 times that.
 ifneq ($(filter $(DESIGN_NAME),kd_stream),)
 export CORE_UTILIZATION   = 20
+export IO_PLACER_H        = M4 M6
+export IO_PLACER_V        = M5 M7
+endif
+
+# The whole kd_flit_packer has 6,737 pins (the windows of eight class queues) on about 10,200 um2. On M4 and M5
+# its edge at 40% holds 0.97 times its pins. With M6 and M7 it holds about 1.7 times, at the default
+# utilization, so the core stays small for a unit of this size.
+ifneq ($(filter $(DESIGN_NAME),kd_flit_packer),)
 export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 endif
