@@ -91,6 +91,14 @@ Configuration
      - 20%, ``M4 M6``, ``M5 M7``
      - 5,343 pins on 2,065 um2 of cells. Pins on two layer pairs need 293 um of edge, and the core edge at
        20% is 1.4 times that (7,432 pin slots).
+   * - ``CORE_UTILIZATION`` of ``kd_axi_mgr``
+     - 30%
+     - 2,873 pins on about 3,500 um2 of cells. At 40% the edge would hold only about 1.35 times the pins,
+       within the error of the area estimate, and at 30% about 1.55 times.
+   * - ``IO_PLACER_H``, ``IO_PLACER_V`` of ``kd_flit_packer``
+     - ``M4 M6``, ``M5 M7``
+     - 6,737 pins on about 10,200 um2 of cells, for a layout of the whole packer. On M4 and M5 the edge at
+       40% holds 0.97 times the pins, and on two layer pairs about 1.7 times.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_*`` of ``kd_tx_fec``
      - 30%, 0.48, one site
      - room for pin access, because detailed routing at 40% and 0.55 did not converge
@@ -956,63 +964,175 @@ placement. Cell counts in the plan below are from the hierarchy of the whole-des
 1d72e96 and include the submodules. Synthesis flattens the glue of ``kd_link_rx`` and ``kd_link_tx`` into
 the top level, so their counts cover their modules only.
 
+The pins of the plan are the port bits of each module on the RTL of commit 170c83e, the clock included.
+Before a run we check that they fit the die edge. The IO placer puts a pin on every second track of M4
+and M5, one slot per 99 nm of edge (2,028 slots on the 50.1 um die of ``kd_regs``), and the die edge grows
+with the square root of the cell area over the utilization. At 40% every module has at least 1.6 times its
+pins in slots, except four with their own settings in ``config.mk``: ``kd_stream``, ``kd_ll_port``
+(about 1.4 times at 20%), ``kd_axi_mgr`` (about 1.35 times at 40% and 1.55 times at 30%) and the whole
+``kd_flit_packer`` (0.97 times at 40% on M4 and M5).
+
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - module
+     - part of
      - cells
-     - laid out as
+     - pins
      - state
    * - ``kd_regs``
+     - whole
      - 6,646
-     - whole
-     - pass (earlier run, below)
+     - 324
+     - pass on commit 170c83e
    * - ``kd_ll_port``
+     - whole
      - 6,688
-     - whole
-     - pass on commit 376249f, whose ``kd_ll_port`` and ``kd_fifo`` are those of 1d72e96
+     - 2,286
+     - pass on commit 376249f, whose ``kd_ll_port`` is that of 1d72e96; not
+       finished on 170c83e
    * - ``kd_train``
+     - whole
      - 11,512
-     - whole
-     - pass
+     - 507
+     - pass on commit 1d72e96
    * - ``kd_stream``
+     - whole
      - 16,209
-     - whole
-     - second attempt not finished (below)
+     - 5,343
+     - pass on commit cf8b963 (second attempt, RTL of 1d72e96)
    * - ``kd_tx_fec``
-     - 39,935
      - whole
-     - miss with the default settings, second attempt not finished (below)
-   * - ``kd_lane``
-     - 60,752
-     - ``kd_lane_rx`` (21,588), ``kd_lane_tx`` (18,956), ``kd_deskew`` (14,319), ``kd_lane_err`` (5,889)
-     - ``kd_lane_err`` passes, the other three were not run
-   * - ``kd_axi_bridge``
-     - 79,976
-     - ``kd_axi_mgr`` (28,261), ``kd_axi_sub`` (51,715)
+     - 39,935
+     - 1,036
+     - miss after two attempts (below)
+   * - ``kd_lane_rx``
+     - ``kd_lane``
+     - 21,588
+     - 1,305
+     - not finished
+   * - ``kd_lane_tx``
+     - ``kd_lane``
+     - 18,956
+     - 1,187
      - not run
-   * - ``kd_link_tx``
-     - 216,936 in its modules
-     - ``kd_tx_msgq`` (16,179, one parameter set for all eight), ``kd_retry`` (4,575 with its 16 register
-       files), ``kd_pack_plan`` (53,387), ``kd_credit_report`` (1,183)
-     - ``kd_credit_report`` passes, ``kd_retry`` fails hold repair (below), the others were not run, and
-       the own logic of ``kd_flit_packer`` has no layout (below)
-   * - ``kd_link_rx``
-     - 357,027 in its modules
-     - ``kd_rx_msgbuf`` (128 lines, 30,825 to 33,696) and ``kd_rx_msgbuf.rreq`` (32 lines, 33,417 and
-       34,743), ``kd_rx_unpack`` (28,673), ``kd_crc_fix`` (26,064), ``kd_ll_join`` (20,143 with its FIFO),
-       ``kd_crc_rx`` (10,557 in ``kd_crc32_beat``), ``kd_rx_order`` (10,525)
+   * - ``kd_deskew``
+     - ``kd_lane``
+     - 14,319
+     - 1,194
      - not run
-   * - ``kd_rs_dec``
-     - 209,362
-     - ``kd_rs_syndrome`` (17,718), ``kd_rs_fast`` (18,340, one parameter set for both), ``kd_rs_chien``
-       (27,995), ``kd_rs_forney`` (26,324), ``kd_rs_flitbuf`` (11,944), ``kd_rs_bm`` (77,376)
-     - not run, and ``kd_rs_bm`` is too large (below)
+   * - ``kd_lane_err``
+     - ``kd_lane``
+     - 5,889
+     - 460
+     - pass on commit 1d72e96
+   * - ``kd_axi_mgr``
+     - ``kd_axi_bridge``
+     - 28,261
+     - 2,873
+     - not run
+   * - ``kd_axi_sub``
+     - ``kd_axi_bridge``
+     - 51,715
+     - 2,874
+     - not run
+   * - ``kd_tx_msgq``
+     - ``kd_link_tx``, one for all eight
+     - 16,179
+     - 1,090
+     - not run
+   * - ``kd_retry``
+     - ``kd_link_tx``
+     - 4,575 (16 register files)
+     - 1,139
+     - fail on commit 1d72e96, hold repair (below)
+   * - ``kd_pack_plan``
+     - ``kd_link_tx``
+     - 53,387
+     - 1,599
+     - not run
+   * - ``kd_credit_report``
+     - ``kd_link_tx``
+     - 1,183
+     - 79
+     - pass on commit 1d72e96
+   * - ``kd_flit_packer``
+     - ``kd_link_tx``, whole with ``kd_pack_plan`` and
+       ``kd_credit_report``
+     - 83,752
+     - 6,737
+     - not run
+   * - ``kd_rx_msgbuf``
+     - ``kd_link_rx``, 128 lines, one for six classes
+     - 30,825 to 33,696
+     - 2,132
+     - not run
+   * - ``kd_rx_msgbuf.rreq``
+     - ``kd_link_rx``, 32 lines, one for two classes
+     - 33,417 and 34,743
+     - 2,132
+     - not run
+   * - ``kd_rx_unpack``
+     - ``kd_link_rx``
+     - 28,673
+     - 2,379
+     - not run
+   * - ``kd_crc_fix``
+     - ``kd_link_rx``
+     - 26,064
+     - 364
+     - not run
+   * - ``kd_ll_join``
+     - ``kd_link_rx``
+     - 20,143 with its FIFO
+     - 1,812
+     - not run
+   * - ``kd_crc_rx``
+     - ``kd_link_rx``
+     - 10,557 in ``kd_crc32_beat``
+     - 586
+     - not run
+   * - ``kd_rx_order``
+     - ``kd_link_rx``
+     - 10,525
+     - 577
+     - not finished
+   * - ``kd_rs_syndrome``
+     - ``kd_rs_dec``
+     - 17,718
+     - 774
+     - not run
+   * - ``kd_rs_fast``
+     - ``kd_rs_dec``, one for both
+     - 18,340
+     - 262
+     - not run
+   * - ``kd_rs_chien``
+     - ``kd_rs_dec``
+     - 27,995
+     - 882
+     - not run
+   * - ``kd_rs_forney``
+     - ``kd_rs_dec``
+     - 26,324
+     - 870
+     - not run
+   * - ``kd_rs_flitbuf``
+     - ``kd_rs_dec``
+     - 11,944 (14 register files)
+     - 1,341
+     - not finished
+   * - ``kd_rs_bm``
+     - ``kd_rs_dec``
+     - 77,376
+     - 303
+     - not run
 
-Two modules cannot be laid out at this level. ``kd_rs_bm`` is a single module of 77,376 cells, past the
-limit, with no sub-module to split off. ``kd_flit_packer`` holds 29,182 cells of its own around
-``kd_pack_plan`` and ``kd_credit_report`` (83,752 in all), so its own logic can only be laid out with
-``kd_pack_plan`` as a hard macro, which this flow does not build. Both are open.
+``kd_rs_bm`` is a single module of 77,376 cells, past the 40,000-cell limit, with no sub-module to split
+off. ``kd_flit_packer`` holds 29,182 cells of its own around ``kd_pack_plan`` and ``kd_credit_report``
+(83,752 in all), so its own logic could only be laid out apart with ``kd_pack_plan`` as a hard macro, which
+this flow does not build. Both are to be tried whole, as larger units, after the others, because the
+largest run so far held 16.5 GB on a machine of 23 GB that other jobs share.
 
 The class buffers differ only in depth and in the constant their fragment class is compared with, so one
 buffer of each depth stands for all eight: ``kd_rx_msgbuf`` with its defaults (``CL_WREQ``, 128 lines) and
@@ -1023,11 +1143,11 @@ defaults.
 Results
 ~~~~~~~
 
-Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>``. The
-cell count after repair includes tap and end cap cells and hold buffers. The runs of ``kd_credit_report``,
-``kd_lane_err``, ``kd_retry`` and ``kd_train`` are on commit 1d72e96. The detailed router needed four to
-seven iterations on the three that reached it. On ``kd_train`` it took 54 minutes and 4.4 GB, on a machine
-shared with other jobs.
+Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>`` on
+the commit in the last column. Commit bd84475 has the RTL of 170c83e and adds the settings of
+``kd_axi_mgr`` and ``kd_flit_packer``. The cell count after repair includes tap and end cap cells and hold
+buffers. The detailed router needed four to seven iterations on the runs that reached it. On ``kd_train``
+it took 54 minutes and 4.4 GB, on a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1039,6 +1159,7 @@ shared with other jobs.
      - hold WC / BC (ps)
      - router DRC
      - result
+     - commit
    * - ``kd_credit_report``
      - 1,176 after synthesis, 1,328 after repair (148 end caps, no hold buffer)
      - 173, 43%
@@ -1046,6 +1167,7 @@ shared with other jobs.
      - +35.3 / +22.1
      - 0
      - pass
+     - 1d72e96
    * - ``kd_lane_err``
      - 6,045 after synthesis, 6,706 after repair (254 hold buffers, 396 tap and end caps)
      - 782, 43%
@@ -1053,21 +1175,23 @@ shared with other jobs.
      - +43.2 / +17.8
      - 0
      - pass
+     - 1d72e96
    * - ``kd_regs``
-     - 6,857 (32 hold buffers)
-     - 969, 42%
-     - +668.2 / +727.4
-     - +22.9 / +11.5
+     - 6,350 after synthesis, 6,877 after repair (84 hold buffers, 443 tap and end caps)
+     - 971, 42%
+     - +673.2 / +730.1
+     - +33.1 / +17.1
      - 0
-     - pass (the cell and area figures are from the earlier run with a hold margin of 50 ps, which gave
-       +681.0 / +732.2 and +31.7 / +16.1)
+     - pass
+     - 170c83e
    * - ``kd_ll_port``
      - 6,925 after synthesis, 11,394 after repair (1,793 hold buffers, 821 tap cells)
      - 1,435, 26%
      - +416.3 / +605.4
      - +21.1 / +9.8
      - 0
-     - pass at ``CORE_UTILIZATION`` 20, on commit 376249f
+     - pass at ``CORE_UTILIZATION`` 20
+     - 376249f
    * - ``kd_train``
      - 11,470 after synthesis, 12,165 after repair (218 hold buffers, 689 tap and end caps)
      - 1,618, 42%
@@ -1075,28 +1199,39 @@ shared with other jobs.
      - +29.7 / +15.9
      - 0
      - pass
+     - 1d72e96
    * - ``kd_retry``
      - 4,580 after synthesis (16 macros), 7,856 placed
      - 5,213, 41%
      - not reached
-     - -91.9 after 1,587 hold buffers (clock tree synthesis, estimated)
+     - -91.9 after 1,587 hold buffers (clock tree
+       synthesis, estimated)
      - not reached
-     - fail: hold repair in clock tree synthesis stopped at its buffer limit
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit
+     - 1d72e96
    * - ``kd_stream``
      - 16,180 after synthesis, 21,559 after repair (1,170 hold buffers)
      - 2,449, 24%
      - +339.5 / +567.4
      - +30.3 / +15.9
      - 0
-     - pass at ``CORE_UTILIZATION`` 20 with pins on two layer pairs, on commit cf8b963 (second attempt)
+     - pass at ``CORE_UTILIZATION`` 20 with pins on two
+       layer pairs (second attempt)
+     - cf8b963
    * - ``kd_tx_fec``
      - 39,828 after synthesis, 41,224 after repair
      - 6,116, 41%
-     - +12.0 after global routing (slow corner, estimated)
+     - +12.0 after global routing (slow corner,
+       estimated)
      - not reached
      - not reached
-     - miss after two attempts: detailed routing did not finish with the default settings, nor at 30%
-       with padding (+14.0 after global routing, 2,887 violations at 80% of the first iteration)
+     - miss after two attempts: detailed routing did
+       not finish with the default settings, nor at
+       30% with padding (+14.0 after global routing,
+       2,887 violations at 80% of the first
+       iteration)
+     - cf8b963
 
 ``kd_retry`` writes ``i_st_data`` straight into the write data pins of its 16 ``fakeregfile_128x64``. The
 macro library gives a hold time of 50 ps, and the port has a minimum delay of 20 ps, so after clock tree

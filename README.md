@@ -167,8 +167,8 @@ These passed, with every net routed, no router DRC violation and no negative sla
 
 | module | setup slack slow / fast | hold slack slow / fast | commit |
 | --- | --- | --- | --- |
-| `kd_regs` | +668.2 / +727.4 ps | +22.9 / +11.5 ps | earlier run, commit not recorded |
-| `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (same RTL as 1d72e96) |
+| `kd_regs` | +673.2 / +730.1 ps | +33.1 / +17.1 ps | 170c83e |
+| `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (`kd_ll_port` and `kd_fifo` of 1d72e96) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
 | `kd_train` | +377.7 / +627.2 ps | +29.7 / +15.9 ps | 1d72e96 |
@@ -177,9 +177,10 @@ These passed, with every net routed, no router DRC violation and no negative sla
 `kd_retry` fails hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers).
 `kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
 routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
-with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) and the own logic of `kd_flit_packer` cannot be laid out as modules of
-this flow, and the other sub-modules have not been run. The LL window at x8 changed `kd_ll_port` and
-`kd_regs` after their layouts, which have not been repeated.
+with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) and the whole
+`kd_flit_packer` (83,752 cells) are past the size of a unit and have not been laid out. The other
+sub-modules have not been laid out yet. The LL window at x8 changed `kd_ll_port` after its layout, which
+has not passed again on the current RTL.
 
 `make gatesim` passes its reset check on the netlists of
 `kd_regs`, `kd_rs_dec`, `kd_link_rx`, `kd_tx_fec` and the whole design on commit 1d72e96; `make netsim` passes `regs_apb`, `fec_tx` and the three decoder tests on the netlists of `kd_regs`,
