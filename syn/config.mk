@@ -72,6 +72,17 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
+# MACRO UNITS
+# The macro placer keeps MACRO_PLACE_HALO between macros and from the core edge, and the tap cell step
+# removes the rows within 2 um of a macro. At 2 um no row was left in the gaps, and clock tree synthesis of
+# kd_rs_flitbuf put two leaf buffers of the register file clocks into such a gap, out of the reach of
+# detailed placement. At 4 um each gap keeps 4 um of rows. The macros with these halos and the cells at a
+# density of 0.55 would then fill 83% to 104% of a core at 40%, and 62% to 78% at 30%.
+ifneq ($(filter $(DESIGN_NAME),kd_rs_flitbuf kd_tx_msgq kd_rx_msgbuf),)
+export MACRO_PLACE_HALO   = 4 4
+export CORE_UTILIZATION   = 30
+endif
+
 # PARAMETER SETS
 # make pnr UNIT=<module>.<set> lays out the module with the parameters of one of its instances. The class
 # buffers of kd_link_rx hold 128 lines (the default, CL_WREQ) or 32 lines (CL_RREQ and CL_WRESP), and CLASS
