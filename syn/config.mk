@@ -97,6 +97,15 @@ export TNS_END_PERCENT   = 100
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN  = 20
 
+# HOLD REPAIR
+# kd_deskew registers the 576 lane bits at its ports and shifts them through its skew stages with no logic
+# between, so 2,687 endpoints start at up to -30 ps of hold slack. With a margin of 20 ps, repair in clock
+# tree synthesis brought all of them to +5.2 ps with 1,165 buffers, then stopped at its limit of 3,281
+# buffers (RSZ-0060) short of the margin. Repair aims at 10 ps here. The sign-off check is unchanged.
+ifneq ($(filter $(DESIGN_NAME),kd_deskew),)
+export HOLD_SLACK_MARGIN  = 10
+endif
+
 # Constant tables (the CRC correction term, 256 x 32, and the decoder's GF tables) are read-only and map to
 # logic. Every RAM sits behind kd_ram_1r1w or kd_ram_1p, so raising the inferred-memory limit for them admits
 # no RAM that should be a macro.
