@@ -102,6 +102,15 @@ Configuration
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_*`` of ``kd_tx_fec``
      - 30%, 0.48, one site
      - room for pin access, because detailed routing at 40% and 0.55 did not converge
+   * - ``MACRO_PLACE_HALO``, ``CORE_UTILIZATION`` of ``kd_rs_flitbuf``, ``kd_tx_msgq`` and ``kd_rx_msgbuf``
+     - 4 um, 30%
+     - the tap cell step removes the rows within 2 um of a macro, so a halo of 2 um left no row between two
+       register files, and clock tree synthesis of ``kd_rs_flitbuf`` placed two clock buffers there that
+       detailed placement could not legalize. The wider halos need a larger core.
+   * - ``HOLD_SLACK_MARGIN`` of ``kd_deskew``
+     - 10 ps
+     - 2,687 register to register and port to register endpoints without logic. Repair reached +5.2 ps on
+       all of them and then stopped at its buffer limit on the way to 20 ps.
    * - ``VERILOG_TOP_PARAMS`` of ``kd_rx_msgbuf.rreq``
      - ``CLASS kd_pkg::CL_RREQ DEPTH 32``
      - the 32-line class buffer, passed to slang as ``-G``
@@ -1020,7 +1029,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_lane``
      - 14,319
      - 1,194
-     - not run
+     - fail on commit 170c83e, hold repair (below);
+       second attempt not finished
    * - ``kd_lane_err``
      - ``kd_lane``
      - 5,889
@@ -1096,7 +1106,7 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_rx``
      - 10,525
      - 577
-     - not finished
+     - pass on commit 170c83e
    * - ``kd_rs_syndrome``
      - ``kd_rs_dec``
      - 17,718
@@ -1121,7 +1131,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_rs_dec``
      - 11,944 (14 register files)
      - 1,341
-     - not finished
+     - fail on commit 170c83e, clock buffer placement
+       (below); second attempt not finished
    * - ``kd_rs_bm``
      - ``kd_rs_dec``
      - 77,376
@@ -1184,6 +1195,14 @@ it took 54 minutes and 4.4 GB, on a machine shared with other jobs.
      - 0
      - pass
      - 170c83e
+   * - ``kd_rx_order``
+     - 10,664 after synthesis, 11,477 after repair (7 hold buffers, 665 tap and end caps)
+     - 1,523, 43%
+     - +96.6 / +449.3
+     - +35.6 / +18.4
+     - 0
+     - pass
+     - 170c83e
    * - ``kd_ll_port``
      - 6,925 after synthesis, 11,394 after repair (1,793 hold buffers, 821 tap cells)
      - 1,435, 26%
@@ -1210,6 +1229,25 @@ it took 54 minutes and 4.4 GB, on a machine shared with other jobs.
      - fail: hold repair in clock tree synthesis
        stopped at its buffer limit
      - 1d72e96
+   * - ``kd_rs_flitbuf``
+     - 12,084 after synthesis (14 macros)
+     - 4,126, 41% placed
+     - not reached
+     - not reached
+     - not reached
+     - fail: detailed placement in clock tree
+       synthesis could not place two clock buffers
+     - 170c83e
+   * - ``kd_deskew``
+     - 14,356 after synthesis
+     - 2,634, 41% placed
+     - not reached
+     - -30.0 before repair, +5.2 after 3,281 hold
+       buffers (clock tree synthesis, estimated)
+     - not reached
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit
+     - 170c83e
    * - ``kd_stream``
      - 16,180 after synthesis, 21,559 after repair (1,170 hold buffers)
      - 2,449, 24%
@@ -1276,3 +1314,22 @@ first iteration it had 2,887 violations (5,804 at 50%) and held 16.5 GB. It was 
 memory for the test runs. After two attempts the layout of ``kd_tx_fec`` is a miss with +14.0 ps after
 global routing as its best figure. The next step would be to lay out its encoders and its CRC as
 sub-modules, or to restructure the XOR trees for shorter nets.
+
+``kd_rs_flitbuf`` holds eight ``fakeregfile_64x64`` for the beats and six ``fakeregfile_32x46`` for the
+error lists. The macro placer put the eight beat macros in one row along the top of the core, 4 um apart
+and 2 um from the edge, which is the halo of 2 um on each side. The tap cell step removes the rows within
+2 um of a macro, so no row was left in those gaps or above the macros. Clock tree synthesis placed two leaf
+buffers of the register file clocks in two of the gaps, and detailed placement found no site within its
+reach of 100 rows, because the nearest rows lay 27.7 um below. The layout ended there. The second attempt
+keeps 4 um around every macro, which leaves 4 um of rows in each gap, and lowers the utilization to 30%
+to make room for the wider halos. ``kd_tx_msgq`` (16 ``fakeregfile_32x46``) and ``kd_rx_msgbuf`` (9 or 12
+register files) have the same settings from their first run. Note that ``kd_rs_flitbuf`` writes
+``i_wr_beat`` straight into the write data of its beat macros, as ``kd_retry`` does, and hold repair was
+not reached in the first attempt.
+
+``kd_deskew`` registers the 576 lane bits at its ports (``in_r``) and shifts them through its skew stages
+(``delay_r``) with no logic in between. After clock tree synthesis 2,687 endpoints missed hold, the worst
+by 30.0 ps on estimated parasitics. Repair brought every one of them to at least +5.2 ps with 1,165
+buffers, then kept adding buffers on the way to its margin of 20 ps until it reached its limit of 3,281
+(``RSZ-0060``), which ends the flow. The second attempt lets repair aim at 10 ps for this unit. The
+sign-off check on extracted parasitics is the same, so a hold slack under zero there still fails it.

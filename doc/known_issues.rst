@@ -56,7 +56,7 @@ Failing tests and missed targets
        limit it. Its timing before placement shows -17.4 ps of hold slack on a register of
        ``kd_credit_report`` fed from ``i_freed_count``, which the hold repair of a layout must cover.
    * - Layout
-     - ``make pnr`` passes for ``kd_regs`` (commit 170c83e), ``kd_ll_port`` (commit 376249f),
+     - ``make pnr`` passes for ``kd_regs`` and ``kd_rx_order`` (commit 170c83e), ``kd_ll_port`` (commit 376249f),
        ``kd_credit_report``, ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream`` (second
        attempt, commit cf8b963, the RTL of 1d72e96). The LL window at x8 changed ``kd_ll_port`` after its
        run, and it has not passed again on the current RTL. ``kd_retry`` fails hold repair in clock tree
@@ -65,7 +65,9 @@ Failing tests and missed targets
        settings, with +14.0 ps of estimated setup slack after global routing as its best figure. Its
        second attempt, with the settings and reasons in ``config.mk``, still had 2,887 violations at 80%
        of the first detailed routing iteration at 16.5 GB and was stopped, so it is a miss after two
-       attempts. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
+       attempts. The first attempts at ``kd_rs_flitbuf`` and ``kd_deskew`` failed in clock tree synthesis
+       (clock buffers between register files that detailed placement could not place, and hold repair at
+       its buffer limit), and their second attempts have not finished. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
        size of a unit and have not been laid out. The other sub-modules of ``kd_lane``, ``kd_axi_bridge``,
        ``kd_link_tx``, ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst``
        lists them with their state).

@@ -168,6 +168,7 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | module | setup slack slow / fast | hold slack slow / fast | commit |
 | --- | --- | --- | --- |
 | `kd_regs` | +673.2 / +730.1 ps | +33.1 / +17.1 ps | 170c83e |
+| `kd_rx_order` | +96.6 / +449.3 ps | +35.6 / +18.4 ps | 170c83e |
 | `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (`kd_ll_port` and `kd_fifo` of 1d72e96) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
@@ -175,6 +176,9 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | `kd_stream` | +339.5 / +567.4 ps | +30.3 / +15.9 ps | cf8b963 (RTL of 1d72e96) |
 
 `kd_retry` fails hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers).
+The first attempts at `kd_rs_flitbuf` (clock buffers between its register files could not be placed) and
+`kd_deskew` (hold repair reached its buffer limit) failed in clock tree synthesis, and their second
+attempts, with the settings in `syn/config.mk`, have not finished.
 `kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
 routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
 with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) and the whole
