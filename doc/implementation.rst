@@ -1055,7 +1055,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_tx``
      - 4,575 (16 register files)
      - 1,139
-     - fail on commit 1d72e96, hold repair (below)
+     - fail on commit 1d72e96 and, with registered
+       stores, on 95c856e, hold repair (below)
    * - ``kd_pack_plan``
      - ``kd_link_tx``
      - 53,387
@@ -1248,6 +1249,16 @@ it took 54 minutes and 4.4 GB, on a machine shared with other jobs.
      - fail: hold repair in clock tree synthesis
        stopped at its buffer limit
      - 170c83e
+   * - ``kd_retry``
+     - 8,550 after synthesis (16 macros)
+     - 5,839, 41% placed
+     - not reached
+     - -66.0 before repair, -45.4 after 2,382 hold
+       buffers (clock tree synthesis, estimated)
+     - not reached
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit
+     - 95c856e
    * - ``kd_stream``
      - 16,180 after synthesis, 21,559 after repair (1,170 hold buffers)
      - 2,449, 24%
@@ -1278,7 +1289,17 @@ the worst to -91.9 ps and stopped at the repair's limit of buffers (``RSZ-0060``
 clock tree synthesis. No setting of ``config.mk`` removes this without weakening the port constraint. The
 same write data comes from a register of the packer in the whole design, where it will need the same hold
 delay on 1,024 bits. A register on the write data inside ``kd_retry`` would give the register files a
-registered input at the cost of a cycle on every store, and is not built. This is one attempt.
+registered input at the cost of a cycle on every store.
+
+Commit 95c856e builds that register: the register files take their write enable, address and data from
+flops one cycle after the store port. The second layout, on that commit, failed in the same step. After
+clock tree synthesis 1,972 endpoints missed hold, the worst by 66.0 ps at the write data of a register file
+(``wdata_in``). Repair inserted 2,382 buffers and stopped at its limit (``RSZ-0060``), and the worst
+endpoint stayed at -45.4 ps from its 200th iteration on. The register files have a hold time of 50 ps in
+both corners, because their library has one corner. A flop that drives their write data directly misses
+hold, and the 1,024 write data pins of the 16 register files need more buffers than the repair limit of
+the unit allows. ``kd_rs_flitbuf``, ``kd_tx_msgq`` and ``kd_rx_msgbuf`` write 512 or 520 bits into register
+files from a port or a flop through little logic and can meet the same limit.
 
 ``kd_ll_port`` has 2,241 pins on 1,151 um2 of cells, and at 40% utilization its pins do not fit the die
 edge. At 20% the detailed router started with 1,947 violations after its first iteration and 227 after the

@@ -61,7 +61,9 @@ Failing tests and missed targets
        attempt, commit cf8b963, the RTL of 1d72e96). The LL window at x8 changed ``kd_ll_port`` after its
        run, and it has not passed again on the current RTL. ``kd_retry`` fails hold repair in clock tree
        synthesis: its write data runs from the port into the 50 ps hold time of its register files, and
-       repair stopped at its buffer limit at -91.9 ps (one attempt). ``kd_tx_fec`` is a miss with the default
+       repair stopped at its buffer limit at -91.9 ps. With the stores registered (commit 95c856e) it
+       stopped at its limit again, at -45.4 ps on the write data, so a flop in front of the register files
+       is not enough, and ``kd_rs_flitbuf``, ``kd_tx_msgq`` and ``kd_rx_msgbuf`` can meet the same limit. ``kd_tx_fec`` is a miss with the default
        settings, with +14.0 ps of estimated setup slack after global routing as its best figure. Its
        second attempt, with the settings and reasons in ``config.mk``, still had 2,887 violations at 80%
        of the first detailed routing iteration at 16.5 GB and was stopped, so it is a miss after two

@@ -175,7 +175,8 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | `kd_train` | +377.7 / +627.2 ps | +29.7 / +15.9 ps | 1d72e96 |
 | `kd_stream` | +339.5 / +567.4 ps | +30.3 / +15.9 ps | cf8b963 (RTL of 1d72e96) |
 
-`kd_retry` fails hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers).
+`kd_retry` fails hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers,
+and -45.4 ps after 2,382 with registered stores on commit 95c856e).
 The first attempts at `kd_rs_flitbuf` (clock buffers between its register files could not be placed) and
 `kd_deskew` (hold repair reached its buffer limit) failed in clock tree synthesis, and their second
 attempts, with the settings in `syn/config.mk`, have not finished.
