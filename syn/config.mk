@@ -83,6 +83,16 @@ export MACRO_PLACE_HALO   = 4 4
 export CORE_UTILIZATION   = 30
 endif
 
+# The register files have a hold time of 50 ps in both corners, and their write data comes from a port or a
+# flop through little logic. In kd_rs_flitbuf 1,117 endpoints started at up to -53.3 ps, and repair in
+# clock tree synthesis stopped at its default limit of 20% of the instances (3,540 buffers) at -18.0 ps.
+# These units allow 60%, in clock tree synthesis and in global routing.
+ifneq ($(filter $(DESIGN_NAME),kd_rs_flitbuf kd_tx_msgq kd_rx_msgbuf),)
+export KD_MAX_BUFFER_PERCENT = 60
+export PRE_CTS_TCL           = $(KD_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(KD_ROOT)/syn/hold_buffers.tcl
+endif
+
 # PARAMETER SETS
 # make pnr UNIT=<module>.<set> lays out the module with the parameters of one of its instances. The class
 # buffers of kd_link_rx hold 128 lines (the default, CL_WREQ) or 32 lines (CL_RREQ and CL_WRESP), and CLASS
