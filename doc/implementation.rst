@@ -107,6 +107,12 @@ Configuration
      - the tap cell step removes the rows within 2 um of a macro, so a halo of 2 um left no row between two
        register files, and clock tree synthesis of ``kd_rs_flitbuf`` placed two clock buffers there that
        detailed placement could not legalize. The wider halos need a larger core.
+   * - ``KD_MAX_BUFFER_PERCENT``, ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL`` of ``kd_rs_flitbuf``,
+       ``kd_tx_msgq`` and ``kd_rx_msgbuf``
+     - 60%, ``syn/hold_buffers.tcl`` for both
+     - the register files have a hold time of 50 ps in both corners, and at the default limit of 20% of the
+       instances hold repair of ``kd_rs_flitbuf`` stopped at -18.0 ps. The hook adds the limit to the
+       repair step of the flow.
    * - ``HOLD_SLACK_MARGIN`` of ``kd_deskew``
      - 10 ps
      - 2,687 register to register and port to register endpoints without logic. Repair reached +5.2 ps on
@@ -1132,8 +1138,9 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_rs_dec``
      - 11,944 (14 register files)
      - 1,341
-     - fail on commit 170c83e, clock buffer placement
-       (below); second attempt not finished
+     - fail on commit 170c83e, clock buffer placement,
+       and on f684096, hold buffer limit (below); third
+       attempt not finished
    * - ``kd_rs_bm``
      - ``kd_rs_dec``
      - 77,376
@@ -1239,6 +1246,16 @@ it took 54 minutes and 4.4 GB, on a machine shared with other jobs.
      - fail: detailed placement in clock tree
        synthesis could not place two clock buffers
      - 170c83e
+   * - ``kd_rs_flitbuf``
+     - 12,084 after synthesis (14 macros)
+     - 4,222, 31% placed
+     - not reached
+     - -53.3 before repair, -18.0 after 3,540 hold
+       buffers (clock tree synthesis, estimated)
+     - not reached
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit (second attempt)
+     - f684096
    * - ``kd_deskew``
      - 14,356 after synthesis
      - 2,634, 41% placed
@@ -1344,9 +1361,16 @@ buffers of the register file clocks in two of the gaps, and detailed placement f
 reach of 100 rows, because the nearest rows lay 27.7 um below. The layout ended there. The second attempt
 keeps 4 um around every macro, which leaves 4 um of rows in each gap, and lowers the utilization to 30%
 to make room for the wider halos. ``kd_tx_msgq`` (16 ``fakeregfile_32x46``) and ``kd_rx_msgbuf`` (9 or 12
-register files) have the same settings from their first run. Note that ``kd_rs_flitbuf`` writes
-``i_wr_beat`` straight into the write data of its beat macros, as ``kd_retry`` does, and hold repair was
-not reached in the first attempt.
+register files) have the same settings from their first run.
+
+The second attempt at ``kd_rs_flitbuf`` passed clock tree synthesis with its clock buffers placed and
+failed in its hold repair. ``kd_rs_flitbuf`` writes ``i_wr_beat`` straight into the write data of its beat
+macros, as ``kd_retry`` did before commit 95c856e. 1,117 endpoints, all at the write data of the register
+files, started at up to -53.3 ps. Repair inserted 3,540 buffers, its limit of 20% of the instances, and
+stopped at -18.0 ps (``RSZ-0060``). The worst slack rose steadily over the repair, so the third attempt
+allows 60% of the instances as hold buffers. The limit is an option of the repair command that the flow
+does not expose, so ``syn/hold_buffers.tcl`` wraps the repair step of the flow in clock tree synthesis and
+in global routing to add it. ``kd_tx_msgq`` and ``kd_rx_msgbuf`` get the same limit from their first run.
 
 ``kd_deskew`` registers the 576 lane bits at its ports (``in_r``) and shifts them through its skew stages
 (``delay_r``) with no logic in between. After clock tree synthesis 2,687 endpoints missed hold, the worst

@@ -69,7 +69,9 @@ Failing tests and missed targets
        of the first detailed routing iteration at 16.5 GB and was stopped, so it is a miss after two
        attempts. The first attempts at ``kd_rs_flitbuf`` and ``kd_deskew`` failed in clock tree synthesis
        (clock buffers between register files that detailed placement could not place, and hold repair at
-       its buffer limit), and their second attempts have not finished. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
+       its buffer limit). The second attempt at ``kd_rs_flitbuf`` stopped at the hold buffer limit with
+       -18.0 ps at the write data of its register files, and its third attempt, with a higher limit, and
+       the second attempt at ``kd_deskew`` have not finished. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
        size of a unit and have not been laid out. The other sub-modules of ``kd_lane``, ``kd_axi_bridge``,
        ``kd_link_tx``, ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst``
        lists them with their state).

@@ -178,8 +178,10 @@ These passed, with every net routed, no router DRC violation and no negative sla
 `kd_retry` fails hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers,
 and -45.4 ps after 2,382 with registered stores on commit 95c856e).
 The first attempts at `kd_rs_flitbuf` (clock buffers between its register files could not be placed) and
-`kd_deskew` (hold repair reached its buffer limit) failed in clock tree synthesis, and their second
-attempts, with the settings in `syn/config.mk`, have not finished.
+`kd_deskew` (hold repair reached its buffer limit) failed in clock tree synthesis. The second attempt at
+`kd_rs_flitbuf` stopped at the hold buffer limit (-18.0 ps at the write data of its register files). Its
+third attempt and the second attempt at `kd_deskew`, with the settings in `syn/config.mk`, have not
+finished.
 `kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
 routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
 with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) and the whole
