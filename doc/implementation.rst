@@ -1103,7 +1103,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_rx``
      - 20,143 with its FIFO
      - 1,812
-     - not run
+     - not finished on commit 170c83e, misses setup
+       after clock tree synthesis (below)
    * - ``kd_crc_rx``
      - ``kd_link_rx``
      - 10,557 in ``kd_crc32_beat``
@@ -1378,3 +1379,16 @@ by 30.0 ps on estimated parasitics. Repair brought every one of them to at least
 buffers, then kept adding buffers on the way to its margin of 20 ps until it reached its limit of 3,281
 (``RSZ-0060``), which ends the flow. The second attempt lets repair aim at 10 ps for this unit. The
 sign-off check on extracted parasitics is the same, so a hold slack under zero there still fails it.
+
+``kd_ll_join`` forms its second verdict (``o_vd2_reason`` and the other ``o_vd2`` outputs) in logic from
+the fix inputs (``i_fix_slot``, ``i_fix_delta``): the slot selects its stored CRC difference, the
+difference is compared with the fix term, and the result picks the reason. Under the unit constraints both
+ends of such a path take 624.9 ps, which leaves 783.2 ps for the logic after the clock uncertainty. The
+path takes about 1,400 ps (``i_fix_slot[1]`` to ``o_vd2_reason[0]``, 27 cells after placement), and the
+layout on commit 170c83e had -632.7 ps of setup slack after placement and -565.0 ps after repair in clock
+tree synthesis, both estimated, with 54 endpoints still failing. The run goes on to routing, but the
+sign-off check cannot pass with a miss of this size. In the whole design the path runs from the fix
+registers of ``kd_crc_fix`` to the verdict registers of ``kd_ll_port`` and is timed only in the
+whole-design synthesis. The fix is in the RTL: a register on the second verdict inside ``kd_ll_join``, at
+one cycle of LL verdict latency, or on the fix inputs. Neither is built.
+

@@ -71,7 +71,10 @@ Failing tests and missed targets
        (clock buffers between register files that detailed placement could not place, and hold repair at
        its buffer limit). The second attempt at ``kd_rs_flitbuf`` stopped at the hold buffer limit with
        -18.0 ps at the write data of its register files, and its third attempt, with a higher limit, and
-       the second attempt at ``kd_deskew`` have not finished. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
+       the second attempt at ``kd_deskew`` have not finished. ``kd_ll_join`` misses setup by 565.0 ps after
+       clock tree synthesis (estimated) on a path from its fix inputs through the CRC compare to its second
+       verdict outputs, which under the unit constraints gets 783.2 ps. The fix is in the RTL (a register
+       on the second verdict, at one cycle of LL verdict latency, or on the fix inputs) and is not built. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
        size of a unit and have not been laid out. The other sub-modules of ``kd_lane``, ``kd_axi_bridge``,
        ``kd_link_tx``, ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst``
        lists them with their state).
