@@ -1004,8 +1004,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - whole
      - 6,688
      - 2,286
-     - pass on commit 376249f, whose ``kd_ll_port`` is that of 1d72e96; not
-       finished on 170c83e
+     - pass on commit 376249f (``kd_ll_port`` of 1d72e96), not run on
+       170c83e
    * - ``kd_train``
      - whole
      - 11,512
@@ -1025,7 +1025,7 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_lane``
      - 21,588
      - 1,305
-     - not finished
+     - not finished on commit bd84475 (detailed routing)
    * - ``kd_lane_tx``
      - ``kd_lane``
      - 18,956
@@ -1035,8 +1035,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_lane``
      - 14,319
      - 1,194
-     - fail on commit 170c83e, hold repair (below);
-       second attempt not finished
+     - fail on commit 170c83e, hold repair (below), and
+       second attempt on f684096 not finished
    * - ``kd_lane_err``
      - ``kd_lane``
      - 5,889
@@ -1103,13 +1103,13 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_rx``
      - 20,143 with its FIFO
      - 1,812
-     - not finished on commit 170c83e, misses setup
-       after clock tree synthesis (below)
+     - not finished on commit 170c83e (global routing),
+       misses setup after clock tree synthesis (below)
    * - ``kd_crc_rx``
      - ``kd_link_rx``
      - 10,557 in ``kd_crc32_beat``
      - 586
-     - not run
+     - not finished on commit 170c83e (detailed routing)
    * - ``kd_rx_order``
      - ``kd_link_rx``
      - 10,525
@@ -1140,8 +1140,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - 11,944 (14 register files)
      - 1,341
      - fail on commit 170c83e, clock buffer placement,
-       and on f684096, hold buffer limit (below); third
-       attempt not finished
+       and on f684096, hold buffer limit (below). Third
+       attempt on 26ce012 not run.
    * - ``kd_rs_bm``
      - ``kd_rs_dec``
      - 77,376
@@ -1164,8 +1164,9 @@ Results
 ~~~~~~~
 
 Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>`` on
-the commit in the last column. Commit bd84475 has the RTL of 170c83e and adds the settings of
-``kd_axi_mgr`` and ``kd_flit_packer``. The cell count after repair includes tap and end cap cells and hold
+the commit in the last column. Commits bd84475, 7002b90, f684096 and 26ce012 have the RTL of 170c83e and
+add settings to ``config.mk``, in that order: those of ``kd_axi_mgr`` and ``kd_flit_packer``, the macro
+halo and utilization, the hold margin of ``kd_deskew`` and the hold buffer limit. The cell count after repair includes tap and end cap cells and hold
 buffers. The detailed router needed four to seven iterations on the runs that reached it. On ``kd_train``
 it took 54 minutes and 4.4 GB, on a machine shared with other jobs.
 
@@ -1379,6 +1380,9 @@ by 30.0 ps on estimated parasitics. Repair brought every one of them to at least
 buffers, then kept adding buffers on the way to its margin of 20 ps until it reached its limit of 3,281
 (``RSZ-0060``), which ends the flow. The second attempt lets repair aim at 10 ps for this unit. The
 sign-off check on extracted parasitics is the same, so a hold slack under zero there still fails it.
+The second attempt, on commit f684096, reached +10.0 ps with 1,309 hold buffers in clock tree synthesis.
+After global routing it had 17,708 cells (1,321 hold buffers) on 2,860 um2 (45%), +402.6 ps of setup slack
+and no hold violation, both estimated. Its detailed routing has not finished.
 
 ``kd_ll_join`` forms its second verdict (``o_vd2_reason`` and the other ``o_vd2`` outputs) in logic from
 the fix inputs (``i_fix_slot``, ``i_fix_delta``): the slot selects its stored CRC difference, the
