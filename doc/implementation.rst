@@ -1166,9 +1166,10 @@ Results
 Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>`` on
 the commit in the last column. Commits bd84475, 7002b90, f684096 and 26ce012 have the RTL of 170c83e and
 add settings to ``config.mk``, in that order: those of ``kd_axi_mgr`` and ``kd_flit_packer``, the macro
-halo and utilization, the hold margin of ``kd_deskew`` and the hold buffer limit. The cell count after repair includes tap and end cap cells and hold
-buffers. The detailed router needed four to seven iterations on the runs that reached it. On ``kd_train``
-it took 54 minutes and 4.4 GB, on a machine shared with other jobs.
+halo and utilization, the hold margin of ``kd_deskew`` and the hold buffer limit. The cell count after
+repair includes tap and end cap cells and hold buffers. The detailed router needed four to seven
+iterations on the runs that reached it. On ``kd_train`` it took 54 minutes and 4.4 GB, on a machine shared
+with other jobs.
 
 .. list-table::
    :header-rows: 1
