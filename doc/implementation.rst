@@ -1109,7 +1109,7 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_rx``
      - 10,557 in ``kd_crc32_beat``
      - 586
-     - not finished on commit 170c83e (detailed routing)
+     - pass on commit 170c83e
    * - ``kd_rx_order``
      - ``kd_link_rx``
      - 10,525
@@ -1211,6 +1211,14 @@ with other jobs.
      - 1,523, 43%
      - +96.6 / +449.3
      - +35.6 / +18.4
+     - 0
+     - pass
+     - 170c83e
+   * - ``kd_crc_rx``
+     - 10,902 after synthesis, 11,836 after repair (18 hold buffers, 704 tap and end caps)
+     - 1,632, 41%
+     - +403.7 / +923.6
+     - +26.3 / +13.8
      - 0
      - pass
      - 170c83e

@@ -56,7 +56,7 @@ Failing tests and missed targets
        limit it. Its timing before placement shows -17.4 ps of hold slack on a register of
        ``kd_credit_report`` fed from ``i_freed_count``, which the hold repair of a layout must cover.
    * - Layout
-     - ``make pnr`` passes for ``kd_regs`` and ``kd_rx_order`` (commit 170c83e), ``kd_ll_port`` (commit 376249f),
+     - ``make pnr`` passes for ``kd_regs``, ``kd_rx_order`` and ``kd_crc_rx`` (commit 170c83e), ``kd_ll_port`` (commit 376249f),
        ``kd_credit_report``, ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream`` (second
        attempt, commit cf8b963, the RTL of 1d72e96). The LL window at x8 changed ``kd_ll_port`` after its
        run, and it has not passed again on the current RTL. ``kd_retry`` fails hold repair in clock tree

@@ -169,6 +169,7 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | --- | --- | --- | --- |
 | `kd_regs` | +673.2 / +730.1 ps | +33.1 / +17.1 ps | 170c83e |
 | `kd_rx_order` | +96.6 / +449.3 ps | +35.6 / +18.4 ps | 170c83e |
+| `kd_crc_rx` | +403.7 / +923.6 ps | +26.3 / +13.8 ps | 170c83e |
 | `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (`kd_ll_port` and `kd_fifo` of 1d72e96) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
