@@ -91,9 +91,32 @@ Configuration
      - 20%, ``M4 M6``, ``M5 M7``
      - 5,343 pins on 2,065 um2 of cells. Pins on two layer pairs need 293 um of edge, and the core edge at
        20% is 1.4 times that (7,432 pin slots).
+   * - ``CORE_UTILIZATION`` of ``kd_axi_mgr``
+     - 30%
+     - 2,873 pins on about 3,500 um2 of cells. At 40% the edge would hold only about 1.35 times the pins,
+       within the error of the area estimate, and at 30% about 1.55 times.
+   * - ``IO_PLACER_H``, ``IO_PLACER_V`` of ``kd_flit_packer``
+     - ``M4 M6``, ``M5 M7``
+     - 6,737 pins on about 10,200 um2 of cells, for a layout of the whole packer. On M4 and M5 the edge at
+       40% holds 0.97 times the pins, and on two layer pairs about 1.7 times.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_*`` of ``kd_tx_fec``
      - 30%, 0.48, one site
      - room for pin access, because detailed routing at 40% and 0.55 did not converge
+   * - ``MACRO_PLACE_HALO``, ``CORE_UTILIZATION`` of ``kd_rs_flitbuf``, ``kd_tx_msgq`` and ``kd_rx_msgbuf``
+     - 4 um, 30%
+     - the tap cell step removes the rows within 2 um of a macro, so a halo of 2 um left no row between two
+       register files, and clock tree synthesis of ``kd_rs_flitbuf`` placed two clock buffers there that
+       detailed placement could not legalize. The wider halos need a larger core.
+   * - ``KD_MAX_BUFFER_PERCENT``, ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL`` of ``kd_rs_flitbuf``,
+       ``kd_tx_msgq`` and ``kd_rx_msgbuf``
+     - 60%, ``syn/hold_buffers.tcl`` for both
+     - the register files have a hold time of 50 ps in both corners, and at the default limit of 20% of the
+       instances hold repair of ``kd_rs_flitbuf`` stopped at -18.0 ps. The hook adds the limit to the
+       repair step of the flow.
+   * - ``HOLD_SLACK_MARGIN`` of ``kd_deskew``
+     - 10 ps
+     - 2,687 register to register and port to register endpoints without logic. Repair reached +5.2 ps on
+       all of them and then stopped at its buffer limit on the way to 20 ps.
    * - ``VERILOG_TOP_PARAMS`` of ``kd_rx_msgbuf.rreq``
      - ``CLASS kd_pkg::CL_RREQ DEPTH 32``
      - the 32-line class buffer, passed to slang as ``-G``
@@ -1028,63 +1051,180 @@ placement. Cell counts in the plan below are from the hierarchy of the whole-des
 1d72e96 and include the submodules. Synthesis flattens the glue of ``kd_link_rx`` and ``kd_link_tx`` into
 the top level, so their counts cover their modules only.
 
+The pins of the plan are the port bits of each module on the RTL of commit 170c83e, the clock included.
+Before a run we check that they fit the die edge. The IO placer puts a pin on every second track of M4
+and M5, one slot per 99 nm of edge (2,028 slots on the 50.1 um die of ``kd_regs``), and the die edge grows
+with the square root of the cell area over the utilization. At 40% every module has at least 1.6 times its
+pins in slots, except four with their own settings in ``config.mk``: ``kd_stream``, ``kd_ll_port``
+(about 1.4 times at 20%), ``kd_axi_mgr`` (about 1.35 times at 40% and 1.55 times at 30%) and the whole
+``kd_flit_packer`` (0.97 times at 40% on M4 and M5).
+
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - module
+     - part of
      - cells
-     - laid out as
+     - pins
      - state
    * - ``kd_regs``
+     - whole
      - 6,646
-     - whole
-     - pass (earlier run, below)
+     - 324
+     - pass on commit 170c83e
    * - ``kd_ll_port``
+     - whole
      - 6,688
-     - whole
-     - pass on commit 376249f, whose ``kd_ll_port`` and ``kd_fifo`` are those of 1d72e96
+     - 2,286
+     - pass on commit 376249f (``kd_ll_port`` of 1d72e96), not run on
+       170c83e
    * - ``kd_train``
+     - whole
      - 11,512
-     - whole
-     - pass
+     - 507
+     - pass on commit 1d72e96
    * - ``kd_stream``
+     - whole
      - 16,209
-     - whole
-     - second attempt not finished (below)
+     - 5,343
+     - pass on commit cf8b963 (second attempt, RTL of 1d72e96)
    * - ``kd_tx_fec``
-     - 39,935
      - whole
-     - miss with the default settings, second attempt not finished (below)
-   * - ``kd_lane``
-     - 60,752
-     - ``kd_lane_rx`` (21,588), ``kd_lane_tx`` (18,956), ``kd_deskew`` (14,319), ``kd_lane_err`` (5,889)
-     - ``kd_lane_err`` passes, the other three were not run
-   * - ``kd_axi_bridge``
-     - 79,976
-     - ``kd_axi_mgr`` (28,261), ``kd_axi_sub`` (51,715)
+     - 39,935
+     - 1,036
+     - miss after two attempts (below)
+   * - ``kd_lane_rx``
+     - ``kd_lane``
+     - 21,588
+     - 1,305
+     - not finished on commit bd84475 (detailed routing)
+   * - ``kd_lane_tx``
+     - ``kd_lane``
+     - 18,956
+     - 1,187
      - not run
-   * - ``kd_link_tx``
-     - 216,936 in its modules
-     - ``kd_tx_msgq`` (16,179, one parameter set for all eight), ``kd_retry`` (4,575 with its 16 register
-       files), ``kd_pack_plan`` (53,387), ``kd_credit_report`` (1,183)
-     - ``kd_credit_report`` passes, ``kd_retry`` fails hold repair (below), the others were not run, and
-       the own logic of ``kd_flit_packer`` has no layout (below)
-   * - ``kd_link_rx``
-     - 357,027 in its modules
-     - ``kd_rx_msgbuf`` (128 lines, 30,825 to 33,696) and ``kd_rx_msgbuf.rreq`` (32 lines, 33,417 and
-       34,743), ``kd_rx_unpack`` (28,673), ``kd_crc_fix`` (26,064), ``kd_ll_join`` (20,143 with its FIFO),
-       ``kd_crc_rx`` (10,557 in ``kd_crc32_beat``), ``kd_rx_order`` (10,525)
+   * - ``kd_deskew``
+     - ``kd_lane``
+     - 14,319
+     - 1,194
+     - fail on commit 170c83e, hold repair (below), and
+       second attempt on f684096 not finished
+   * - ``kd_lane_err``
+     - ``kd_lane``
+     - 5,889
+     - 460
+     - pass on commit 1d72e96
+   * - ``kd_axi_mgr``
+     - ``kd_axi_bridge``
+     - 28,261
+     - 2,873
      - not run
-   * - ``kd_rs_dec``
-     - 209,362
-     - ``kd_rs_syndrome`` (17,718), ``kd_rs_fast`` (18,340, one parameter set for both), ``kd_rs_chien``
-       (27,995), ``kd_rs_forney`` (26,324), ``kd_rs_flitbuf`` (11,944), ``kd_rs_bm`` (77,376)
-     - not run, and ``kd_rs_bm`` is too large (below)
+   * - ``kd_axi_sub``
+     - ``kd_axi_bridge``
+     - 51,715
+     - 2,874
+     - not run
+   * - ``kd_tx_msgq``
+     - ``kd_link_tx``, one for all eight
+     - 16,179
+     - 1,090
+     - not run
+   * - ``kd_retry``
+     - ``kd_link_tx``
+     - 4,575 (16 register files)
+     - 1,139
+     - fail on commit 1d72e96 and, with registered
+       stores, on 95c856e, hold repair (below)
+   * - ``kd_pack_plan``
+     - ``kd_link_tx``
+     - 53,387
+     - 1,599
+     - not run
+   * - ``kd_credit_report``
+     - ``kd_link_tx``
+     - 1,183
+     - 79
+     - pass on commit 1d72e96
+   * - ``kd_flit_packer``
+     - ``kd_link_tx``, whole with ``kd_pack_plan`` and
+       ``kd_credit_report``
+     - 83,752
+     - 6,737
+     - not run
+   * - ``kd_rx_msgbuf``
+     - ``kd_link_rx``, 128 lines, one for six classes
+     - 30,825 to 33,696
+     - 2,132
+     - not run
+   * - ``kd_rx_msgbuf.rreq``
+     - ``kd_link_rx``, 32 lines, one for two classes
+     - 33,417 and 34,743
+     - 2,132
+     - not run
+   * - ``kd_rx_unpack``
+     - ``kd_link_rx``
+     - 28,673
+     - 2,379
+     - not run
+   * - ``kd_crc_fix``
+     - ``kd_link_rx``
+     - 26,064
+     - 364
+     - not run
+   * - ``kd_ll_join``
+     - ``kd_link_rx``
+     - 20,143 with its FIFO
+     - 1,812
+     - not finished on commit 170c83e (global routing),
+       misses setup after clock tree synthesis (below)
+   * - ``kd_crc_rx``
+     - ``kd_link_rx``
+     - 10,557 in ``kd_crc32_beat``
+     - 586
+     - pass on commit 170c83e
+   * - ``kd_rx_order``
+     - ``kd_link_rx``
+     - 10,525
+     - 577
+     - pass on commit 170c83e
+   * - ``kd_rs_syndrome``
+     - ``kd_rs_dec``
+     - 17,718
+     - 774
+     - not run
+   * - ``kd_rs_fast``
+     - ``kd_rs_dec``, one for both
+     - 18,340
+     - 262
+     - not run
+   * - ``kd_rs_chien``
+     - ``kd_rs_dec``
+     - 27,995
+     - 882
+     - not run
+   * - ``kd_rs_forney``
+     - ``kd_rs_dec``
+     - 26,324
+     - 870
+     - not run
+   * - ``kd_rs_flitbuf``
+     - ``kd_rs_dec``
+     - 11,944 (14 register files)
+     - 1,341
+     - fail on commit 170c83e, clock buffer placement,
+       and on f684096, hold buffer limit (below). Third
+       attempt on 26ce012 not run.
+   * - ``kd_rs_bm``
+     - ``kd_rs_dec``
+     - 77,376
+     - 303
+     - not run
 
-Two modules cannot be laid out at this level. ``kd_rs_bm`` is a single module of 77,376 cells, past the
-limit, with no sub-module to split off. ``kd_flit_packer`` holds 29,182 cells of its own around
-``kd_pack_plan`` and ``kd_credit_report`` (83,752 in all), so its own logic can only be laid out with
-``kd_pack_plan`` as a hard macro, which this flow does not build. Both are open.
+``kd_rs_bm`` is a single module of 77,376 cells, past the 40,000-cell limit, with no sub-module to split
+off. ``kd_flit_packer`` holds 29,182 cells of its own around ``kd_pack_plan`` and ``kd_credit_report``
+(83,752 in all), so its own logic could only be laid out apart with ``kd_pack_plan`` as a hard macro, which
+this flow does not build. Both are to be tried whole, as larger units, after the others, because the
+largest run so far held 16.5 GB on a machine of 23 GB that other jobs share.
 
 The class buffers differ only in depth and in the constant their fragment class is compared with, so one
 buffer of each depth stands for all eight: ``kd_rx_msgbuf`` with its defaults (``CL_WREQ``, 128 lines) and
@@ -1095,11 +1235,13 @@ defaults.
 Results
 ~~~~~~~
 
-Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>``. The
-cell count after repair includes tap and end cap cells and hold buffers. The runs of ``kd_credit_report``,
-``kd_lane_err``, ``kd_retry`` and ``kd_train`` are on commit 1d72e96. The detailed router needed four to
-seven iterations on the three that reached it. On ``kd_train`` it took 54 minutes and 4.4 GB, on a machine
-shared with other jobs.
+Slack after detailed route and OpenRCX extraction, propagated clock, from ``make pnr UNIT=<module>`` on
+the commit in the last column. Commits bd84475, 7002b90, f684096 and 26ce012 have the RTL of 170c83e and
+add settings to ``config.mk``, in that order: those of ``kd_axi_mgr`` and ``kd_flit_packer``, the macro
+halo and utilization, the hold margin of ``kd_deskew`` and the hold buffer limit. The cell count after
+repair includes tap and end cap cells and hold buffers. The detailed router needed four to seven
+iterations on the runs that reached it. On ``kd_train`` it took 54 minutes and 4.4 GB, on a machine shared
+with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1111,6 +1253,7 @@ shared with other jobs.
      - hold WC / BC (ps)
      - router DRC
      - result
+     - commit
    * - ``kd_credit_report``
      - 1,176 after synthesis, 1,328 after repair (148 end caps, no hold buffer)
      - 173, 43%
@@ -1118,6 +1261,7 @@ shared with other jobs.
      - +35.3 / +22.1
      - 0
      - pass
+     - 1d72e96
    * - ``kd_lane_err``
      - 6,045 after synthesis, 6,706 after repair (254 hold buffers, 396 tap and end caps)
      - 782, 43%
@@ -1125,21 +1269,39 @@ shared with other jobs.
      - +43.2 / +17.8
      - 0
      - pass
+     - 1d72e96
    * - ``kd_regs``
-     - 6,857 (32 hold buffers)
-     - 969, 42%
-     - +668.2 / +727.4
-     - +22.9 / +11.5
+     - 6,350 after synthesis, 6,877 after repair (84 hold buffers, 443 tap and end caps)
+     - 971, 42%
+     - +673.2 / +730.1
+     - +33.1 / +17.1
      - 0
-     - pass (the cell and area figures are from the earlier run with a hold margin of 50 ps, which gave
-       +681.0 / +732.2 and +31.7 / +16.1)
+     - pass
+     - 170c83e
+   * - ``kd_rx_order``
+     - 10,664 after synthesis, 11,477 after repair (7 hold buffers, 665 tap and end caps)
+     - 1,523, 43%
+     - +96.6 / +449.3
+     - +35.6 / +18.4
+     - 0
+     - pass
+     - 170c83e
+   * - ``kd_crc_rx``
+     - 10,902 after synthesis, 11,836 after repair (18 hold buffers, 704 tap and end caps)
+     - 1,632, 41%
+     - +403.7 / +923.6
+     - +26.3 / +13.8
+     - 0
+     - pass
+     - 170c83e
    * - ``kd_ll_port``
      - 6,925 after synthesis, 11,394 after repair (1,793 hold buffers, 821 tap cells)
      - 1,435, 26%
      - +416.3 / +605.4
      - +21.1 / +9.8
      - 0
-     - pass at ``CORE_UTILIZATION`` 20, on commit 376249f
+     - pass at ``CORE_UTILIZATION`` 20
+     - 376249f
    * - ``kd_train``
      - 11,470 after synthesis, 12,165 after repair (218 hold buffers, 689 tap and end caps)
      - 1,618, 42%
@@ -1147,28 +1309,78 @@ shared with other jobs.
      - +29.7 / +15.9
      - 0
      - pass
+     - 1d72e96
    * - ``kd_retry``
      - 4,580 after synthesis (16 macros), 7,856 placed
      - 5,213, 41%
      - not reached
-     - -91.9 after 1,587 hold buffers (clock tree synthesis, estimated)
+     - -91.9 after 1,587 hold buffers (clock tree
+       synthesis, estimated)
      - not reached
-     - fail: hold repair in clock tree synthesis stopped at its buffer limit
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit
+     - 1d72e96
+   * - ``kd_rs_flitbuf``
+     - 12,084 after synthesis (14 macros)
+     - 4,126, 41% placed
+     - not reached
+     - not reached
+     - not reached
+     - fail: detailed placement in clock tree
+       synthesis could not place two clock buffers
+     - 170c83e
+   * - ``kd_rs_flitbuf``
+     - 12,084 after synthesis (14 macros)
+     - 4,222, 31% placed
+     - not reached
+     - -53.3 before repair, -18.0 after 3,540 hold
+       buffers (clock tree synthesis, estimated)
+     - not reached
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit (second attempt)
+     - f684096
+   * - ``kd_deskew``
+     - 14,356 after synthesis
+     - 2,634, 41% placed
+     - not reached
+     - -30.0 before repair, +5.2 after 3,281 hold
+       buffers (clock tree synthesis, estimated)
+     - not reached
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit
+     - 170c83e
+   * - ``kd_retry``
+     - 8,550 after synthesis (16 macros)
+     - 5,839, 41% placed
+     - not reached
+     - -66.0 before repair, -45.4 after 2,382 hold
+       buffers (clock tree synthesis, estimated)
+     - not reached
+     - fail: hold repair in clock tree synthesis
+       stopped at its buffer limit
+     - 95c856e
    * - ``kd_stream``
      - 16,180 after synthesis, 21,559 after repair (1,170 hold buffers)
      - 2,449, 24%
      - +339.5 / +567.4
      - +30.3 / +15.9
      - 0
-     - pass at ``CORE_UTILIZATION`` 20 with pins on two layer pairs, on commit cf8b963 (second attempt)
+     - pass at ``CORE_UTILIZATION`` 20 with pins on two
+       layer pairs (second attempt)
+     - cf8b963
    * - ``kd_tx_fec``
      - 39,828 after synthesis, 41,224 after repair
      - 6,116, 41%
-     - +12.0 after global routing (slow corner, estimated)
+     - +12.0 after global routing (slow corner,
+       estimated)
      - not reached
      - not reached
-     - miss after two attempts: detailed routing did not finish with the default settings, nor at 30%
-       with padding (+14.0 after global routing, 2,887 violations at 80% of the first iteration)
+     - miss after two attempts: detailed routing did
+       not finish with the default settings, nor at
+       30% with padding (+14.0 after global routing,
+       2,887 violations at 80% of the first
+       iteration)
+     - cf8b963
 
 ``kd_retry`` writes ``i_st_data`` straight into the write data pins of its 16 ``fakeregfile_128x64``. The
 macro library gives a hold time of 50 ps, and the port has a minimum delay of 20 ps, so after clock tree
@@ -1177,7 +1389,17 @@ the worst to -91.9 ps and stopped at the repair's limit of buffers (``RSZ-0060``
 clock tree synthesis. No setting of ``config.mk`` removes this without weakening the port constraint. The
 same write data comes from a register of the packer in the whole design, where it will need the same hold
 delay on 1,024 bits. A register on the write data inside ``kd_retry`` would give the register files a
-registered input at the cost of a cycle on every store, and is not built. This is one attempt.
+registered input at the cost of a cycle on every store.
+
+Commit 95c856e builds that register: the register files take their write enable, address and data from
+flops one cycle after the store port. The second layout, on that commit, failed in the same step. After
+clock tree synthesis 1,972 endpoints missed hold, the worst by 66.0 ps at the write data of a register file
+(``wdata_in``). Repair inserted 2,382 buffers and stopped at its limit (``RSZ-0060``), and the worst
+endpoint stayed at -45.4 ps from its 200th iteration on. The register files have a hold time of 50 ps in
+both corners, because their library has one corner. A flop that drives their write data directly misses
+hold, and the 1,024 write data pins of the 16 register files need more buffers than the repair limit of
+the unit allows. ``kd_rs_flitbuf``, ``kd_tx_msgq`` and ``kd_rx_msgbuf`` write 512 or 520 bits into register
+files from a port or a flop through little logic and can meet the same limit.
 
 ``kd_ll_port`` has 2,241 pins on 1,151 um2 of cells, and at 40% utilization its pins do not fit the die
 edge. At 20% the detailed router started with 1,947 violations after its first iteration and 227 after the
@@ -1213,3 +1435,45 @@ first iteration it had 2,887 violations (5,804 at 50%) and held 16.5 GB. It was 
 memory for the test runs. After two attempts the layout of ``kd_tx_fec`` is a miss with +14.0 ps after
 global routing as its best figure. The next step would be to lay out its encoders and its CRC as
 sub-modules, or to restructure the XOR trees for shorter nets.
+
+``kd_rs_flitbuf`` holds eight ``fakeregfile_64x64`` for the beats and six ``fakeregfile_32x46`` for the
+error lists. The macro placer put the eight beat macros in one row along the top of the core, 4 um apart
+and 2 um from the edge, which is the halo of 2 um on each side. The tap cell step removes the rows within
+2 um of a macro, so no row was left in those gaps or above the macros. Clock tree synthesis placed two leaf
+buffers of the register file clocks in two of the gaps, and detailed placement found no site within its
+reach of 100 rows, because the nearest rows lay 27.7 um below. The layout ended there. The second attempt
+keeps 4 um around every macro, which leaves 4 um of rows in each gap, and lowers the utilization to 30%
+to make room for the wider halos. ``kd_tx_msgq`` (16 ``fakeregfile_32x46``) and ``kd_rx_msgbuf`` (9 or 12
+register files) have the same settings from their first run.
+
+The second attempt at ``kd_rs_flitbuf`` passed clock tree synthesis with its clock buffers placed and
+failed in its hold repair. ``kd_rs_flitbuf`` writes ``i_wr_beat`` straight into the write data of its beat
+macros, as ``kd_retry`` did before commit 95c856e. 1,117 endpoints, all at the write data of the register
+files, started at up to -53.3 ps. Repair inserted 3,540 buffers, its limit of 20% of the instances, and
+stopped at -18.0 ps (``RSZ-0060``). The worst slack rose steadily over the repair, so the third attempt
+allows 60% of the instances as hold buffers. The limit is an option of the repair command that the flow
+does not expose, so ``syn/hold_buffers.tcl`` wraps the repair step of the flow in clock tree synthesis and
+in global routing to add it. ``kd_tx_msgq`` and ``kd_rx_msgbuf`` get the same limit from their first run.
+
+``kd_deskew`` registers the 576 lane bits at its ports (``in_r``) and shifts them through its skew stages
+(``delay_r``) with no logic in between. After clock tree synthesis 2,687 endpoints missed hold, the worst
+by 30.0 ps on estimated parasitics. Repair brought every one of them to at least +5.2 ps with 1,165
+buffers, then kept adding buffers on the way to its margin of 20 ps until it reached its limit of 3,281
+(``RSZ-0060``), which ends the flow. The second attempt lets repair aim at 10 ps for this unit. The
+sign-off check on extracted parasitics is the same, so a hold slack under zero there still fails it.
+The second attempt, on commit f684096, reached +10.0 ps with 1,309 hold buffers in clock tree synthesis.
+After global routing it had 17,708 cells (1,321 hold buffers) on 2,860 um2 (45%), +402.6 ps of setup slack
+and no hold violation, both estimated. Its detailed routing has not finished.
+
+``kd_ll_join`` forms its second verdict (``o_vd2_reason`` and the other ``o_vd2`` outputs) in logic from
+the fix inputs (``i_fix_slot``, ``i_fix_delta``): the slot selects its stored CRC difference, the
+difference is compared with the fix term, and the result picks the reason. Under the unit constraints both
+ends of such a path take 624.9 ps, which leaves 783.2 ps for the logic after the clock uncertainty. The
+path takes about 1,400 ps (``i_fix_slot[1]`` to ``o_vd2_reason[0]``, 27 cells after placement), and the
+layout on commit 170c83e had -632.7 ps of setup slack after placement and -565.0 ps after repair in clock
+tree synthesis, both estimated, with 54 endpoints still failing. The run goes on to routing, but the
+sign-off check cannot pass with a miss of this size. In the whole design the path runs from the fix
+registers of ``kd_crc_fix`` to the verdict registers of ``kd_ll_port`` and is timed only in the
+whole-design synthesis. The fix is in the RTL: a register on the second verdict inside ``kd_ll_join``, at
+one cycle of LL verdict latency, or on the fix inputs. Neither is built.
+

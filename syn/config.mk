@@ -37,11 +37,26 @@ ifneq ($(filter $(DESIGN_NAME),kd_ll_port),)
 export CORE_UTILIZATION   = 20
 endif
 
+# kd_axi_mgr has 2,873 pins on about 3,500 um2 of cells (its share of the bridge in synthesis). At 40% its
+# edge holds about 1.35 times its pins, which leaves no room for an error in that estimate. At 30% it holds
+# about 1.55 times.
+ifneq ($(filter $(DESIGN_NAME),kd_axi_mgr),)
+export CORE_UTILIZATION   = 30
+endif
+
 # kd_stream has 5,343 pins (four 520-bit lines each way) on 2,065 um2 of cells. On M4 and M5 alone its pins
 # needed a core at 2%, and the detailed router grew past 16 GB on that area. M6 and M7 add a pin every 128 nm,
 # so 293 um of edge holds the pins, and at 20% the core edge is 1.4 times that.
 ifneq ($(filter $(DESIGN_NAME),kd_stream),)
 export CORE_UTILIZATION   = 20
+export IO_PLACER_H        = M4 M6
+export IO_PLACER_V        = M5 M7
+endif
+
+# The whole kd_flit_packer has 6,737 pins (the windows of eight class queues) on about 10,200 um2. On M4 and M5
+# its edge at 40% holds 0.97 times its pins. With M6 and M7 it holds about 1.7 times, at the default
+# utilization, so the core stays small for a unit of this size.
+ifneq ($(filter $(DESIGN_NAME),kd_flit_packer),)
 export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 endif
@@ -57,6 +72,27 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
+# MACRO UNITS
+# The macro placer keeps MACRO_PLACE_HALO between macros and from the core edge, and the tap cell step
+# removes the rows within 2 um of a macro. At 2 um no row was left in the gaps, and clock tree synthesis of
+# kd_rs_flitbuf put two leaf buffers of the register file clocks into such a gap, out of the reach of
+# detailed placement. At 4 um each gap keeps 4 um of rows. The macros with these halos and the cells at a
+# density of 0.55 would then fill 83% to 104% of a core at 40%, and 62% to 78% at 30%.
+ifneq ($(filter $(DESIGN_NAME),kd_rs_flitbuf kd_tx_msgq kd_rx_msgbuf),)
+export MACRO_PLACE_HALO   = 4 4
+export CORE_UTILIZATION   = 30
+endif
+
+# The register files have a hold time of 50 ps in both corners, and their write data comes from a port or a
+# flop through little logic. In kd_rs_flitbuf 1,117 endpoints started at up to -53.3 ps, and repair in
+# clock tree synthesis stopped at its default limit of 20% of the instances (3,540 buffers) at -18.0 ps.
+# These units allow 60%, in clock tree synthesis and in global routing.
+ifneq ($(filter $(DESIGN_NAME),kd_rs_flitbuf kd_tx_msgq kd_rx_msgbuf),)
+export KD_MAX_BUFFER_PERCENT = 60
+export PRE_CTS_TCL           = $(KD_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(KD_ROOT)/syn/hold_buffers.tcl
+endif
+
 # PARAMETER SETS
 # make pnr UNIT=<module>.<set> lays out the module with the parameters of one of its instances. The class
 # buffers of kd_link_rx hold 128 lines (the default, CL_WREQ) or 32 lines (CL_RREQ and CL_WRESP), and CLASS
@@ -70,6 +106,15 @@ export TNS_END_PERCENT   = 100
 # Repairs run on estimated parasitics and the sign-off check on extracted ones, so they keep a margin
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN  = 20
+
+# HOLD REPAIR
+# kd_deskew registers the 576 lane bits at its ports and shifts them through its skew stages with no logic
+# between, so 2,687 endpoints start at up to -30 ps of hold slack. With a margin of 20 ps, repair in clock
+# tree synthesis brought all of them to +5.2 ps with 1,165 buffers, then stopped at its limit of 3,281
+# buffers (RSZ-0060) short of the margin. Repair aims at 10 ps here. The sign-off check is unchanged.
+ifneq ($(filter $(DESIGN_NAME),kd_deskew),)
+export HOLD_SLACK_MARGIN  = 10
+endif
 
 # Constant tables (the CRC correction term, 256 x 32, and the decoder's GF tables) are read-only and map to
 # logic. Every RAM sits behind kd_ram_1r1w or kd_ram_1p, so raising the inferred-memory limit for them admits
