@@ -16,6 +16,8 @@ module kd_crc_fix
     output logic o_valid,
     output logic [CRC_W-1:0] o_delta,  // CRC passes iff crc_calc ^ crc_rcvd ^ delta == 0
     output logic [RX_SLOT_W-1:0] o_slot,
+    output logic o_next_valid,  // a term leaves in the next cycle
+    output logic [RX_SLOT_W-1:0] o_next_slot,
     output logic o_idle  // no status held and no term still to come
 );
 
@@ -253,8 +255,10 @@ module kd_crc_fix
 
   assign o_valid = out_valid_r;
   assign o_delta = out_delta_r;
-  assign o_slot  = out_slot_r;
-  assign o_idle  = queue_empty && !stage1_valid_r && !out_valid_r;
+  assign o_slot = out_slot_r;
+  assign o_next_valid = term_due;
+  assign o_next_slot = stage1_slot_r;
+  assign o_idle = queue_empty && !stage1_valid_r && !out_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -272,6 +276,14 @@ module kd_crc_fix
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(serve_input && serve_head));
   a_head_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !queue_empty |-> head_left != '0);
+  // The early slot is the slot of the term in the next cycle, and every term is announced
+  a_next_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_next_valid |=> o_valid && (o_slot == $past(
+      o_next_slot
+  )));
+  a_term_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(o_next_valid));
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count) <= QUEUE_DEPTH);
 `endif

@@ -66,14 +66,16 @@ module tb_kd_crc_fix;
   );
 
   kd_crc_fix dut (
-      .i_clk   (clk),
-      .i_rst_n (fix_rst_n),
-      .i_valid (status_valid),
-      .i_status(status),
-      .o_valid (fix_valid),
-      .o_delta (fix_delta),
-      .o_slot  (fix_slot),
-      .o_idle  (fix_idle)
+      .i_clk       (clk),
+      .i_rst_n     (fix_rst_n),
+      .i_valid     (status_valid),
+      .i_status    (status),
+      .o_valid     (fix_valid),
+      .o_delta     (fix_delta),
+      .o_slot      (fix_slot),
+      .o_next_valid(),
+      .o_next_slot (),
+      .o_idle      (fix_idle)
   );
 
   always #1 clk = ~clk;

@@ -158,14 +158,16 @@ module tb_rs_dec;
   logic term_idle;
 
   kd_crc_fix u_crc_fix (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_valid (status_valid),
-      .i_status(status),
-      .o_valid (term_valid),
-      .o_delta (term_delta),
-      .o_slot  (term_slot),
-      .o_idle  (term_idle)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_valid     (status_valid),
+      .i_status    (status),
+      .o_valid     (term_valid),
+      .o_delta     (term_delta),
+      .o_slot      (term_slot),
+      .o_next_valid(),
+      .o_next_slot (),
+      .o_idle      (term_idle)
   );
 
   always #1 clk = ~clk;
