@@ -22,7 +22,7 @@ module kd_fv_ll_join
     input  logic                 i_st_uncorr,
     input  logic                 i_st_touched,
     input  kd_ll_num_t           i_st_num_flip, // corrections of bytes 6 and 7
-    input  logic                 i_fix_go,
+    input  logic                 i_fix_go,      // the term of this slot comes in the next cycle
     input  logic [RX_SLOT_W-1:0] i_fix_slot,
     input  logic                 i_fix_flip,    // correction term flips bit 0
     input  logic                 i_cb_go,
@@ -123,7 +123,10 @@ module kd_fv_ll_join
   logic [SLOTS-1:0][LL_TAG_W-1:0] cb_tag_r;
   logic [2:0] cb_ll_count_r;
   logic st_valid;
+  logic next_valid;
+  logic fix_valid_r;
   logic fix_valid;
+  logic [RX_SLOT_W-1:0] fix_slot_r;
   logic cb_valid;
   logic fix_pass;
   kd_dec_status_t status;
@@ -132,12 +135,21 @@ module kd_fv_ll_join
   kd_ll_desc_t cb_desc;
 
   assign st_valid = i_st_go && complete_r[i_st_slot] && !status_r[i_st_slot];
-  assign fix_valid = i_fix_go && status_r[i_fix_slot] && !termed_r[i_fix_slot];
+  assign next_valid = i_fix_go && status_r[i_fix_slot] && !termed_r[i_fix_slot] &&
+      !(fix_valid && (fix_slot_r == i_fix_slot));
+  assign fix_valid = fix_valid_r;
   // Beat 0 leaves in slot order once the flit has its status. At most four corrected headers
   // with LL come between resets, which keeps the final copy queue within its depth.
   assign cb_valid = i_cb_go && complete_r[head_r] && status_r[head_r] &&
       !(i_cb_ll && (cb_ll_count_r == 3'd4));
-  assign fix_pass = !uncorr_r[i_fix_slot] && (fix_delta == slot_crc_r[i_fix_slot]);
+  assign fix_pass = !uncorr_r[fix_slot_r] && (fix_delta == slot_crc_r[fix_slot_r]);
+
+  // A term comes in the cycle after its slot is announced, as kd_crc_fix gives it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fix_valid_r <= 1'b0;
+    else fix_valid_r <= next_valid;
+    fix_slot_r <= i_fix_slot;
+  end
 
   // REPEAT MODEL
   // The delivered numbers since link-up or since the window last restarted, and the highest one.
@@ -165,7 +177,7 @@ module kd_fv_ll_join
   logic [$clog2(DELIVERED)-1:0] ref_free;
   logic [SLOTS-1:0] num_fixed_r;  // the status corrected the number
 
-  assign fix_num = slot_num_r[i_fix_slot];
+  assign fix_num = slot_num_r[fix_slot_r];
   assign fix_near = ref_valid_r && ((ref_high_r - fix_num) < kd_ll_num_t'(LL_WINDOW));
 
   always_comb begin
@@ -181,8 +193,8 @@ module kd_fv_ll_join
     end
   end
 
-  assign fix_repeat = slot_ll_r[i_fix_slot] && fix_near && fix_held;
-  assign fix_deliver = fix_valid && fix_pass && slot_ll_r[i_fix_slot] && !fix_repeat && !fix_stale;
+  assign fix_repeat = slot_ll_r[fix_slot_r] && fix_near && fix_held;
+  assign fix_deliver = fix_valid && fix_pass && slot_ll_r[fix_slot_r] && !fix_repeat && !fix_stale;
   assign ref_grows = fix_deliver && ref_valid_r &&
       (fix_near || ((fix_num - ref_high_r) < kd_ll_num_t'(LL_WINDOW)));
 
@@ -206,7 +218,7 @@ module kd_fv_ll_join
         ref_num_r[0] <= fix_num;
       end
     end
-    if (fix_valid) repeat_r[i_fix_slot] <= fix_repeat || fix_stale;
+    if (fix_valid) repeat_r[fix_slot_r] <= fix_repeat || fix_stale;
   end
 
   // LINK-UP MODEL
@@ -219,12 +231,12 @@ module kd_fv_ll_join
 
   always_comb begin
     fix_mask = '0;
-    fix_mask[i_fix_slot] = fix_valid;
+    fix_mask[fix_slot_r] = fix_valid;
     open_mask = '0;
     open_mask[tail_r] = (raw_idx_r != '0);
   end
 
-  assign fix_stale = old_link_r[i_fix_slot];
+  assign fix_stale = old_link_r[fix_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,7 +244,7 @@ module kd_fv_ll_join
       old_link_r <= '0;
     end else begin
       if (raw_last) unjoined_r[tail_r] <= 1'b1;
-      if (fix_valid) unjoined_r[i_fix_slot] <= 1'b0;
+      if (fix_valid) unjoined_r[fix_slot_r] <= 1'b0;
       if (i_init) old_link_r <= old_link_r | (unjoined_r & ~fix_mask) | open_mask;
       if (i_raw_go && (raw_idx_r == '0) && !i_abort) old_link_r[tail_r] <= 1'b0;
     end
@@ -254,7 +266,7 @@ module kd_fv_ll_join
         termed_r[tail_r] <= 1'b0;
       end
       if (st_valid) status_r[i_st_slot] <= 1'b1;
-      if (fix_valid) termed_r[i_fix_slot] <= 1'b1;
+      if (fix_valid) termed_r[fix_slot_r] <= 1'b1;
       if (cb_valid) begin
         head_r <= head_r + 1'b1;
         complete_r[head_r] <= 1'b0;
@@ -273,7 +285,7 @@ module kd_fv_ll_join
       slot_num_r[i_st_slot] <= slot_num_r[i_st_slot] ^ i_st_num_flip;
       num_fixed_r[i_st_slot] <= (i_st_num_flip != '0);
     end
-    if (fix_valid) pass_r[i_fix_slot] <= fix_pass;
+    if (fix_valid) pass_r[fix_slot_r] <= fix_pass;
     if (cb_valid) cb_tag_r[head_r] <= i_cb_tag;
   end
 
@@ -349,7 +361,9 @@ module kd_fv_ll_join
       .i_status          (status),
       .i_fix_valid       (fix_valid),
       .i_fix_delta       (fix_delta),
-      .i_fix_slot        (i_fix_slot),
+      .i_fix_slot        (fix_slot_r),
+      .i_next_valid      (next_valid),
+      .i_next_slot       (i_fix_slot),
       .i_beat_valid      (cb_valid),
       .i_beat            (cb_beat),
       .i_beat_idx        (BEAT_IDX_W'(0)),
@@ -411,10 +425,10 @@ module kd_fv_ll_join
   logic cb_owes;
 
   assign fc_taken = o_fc_valid && i_fc_ready;
-  assign joined_emitted = fix_valid && slot_meta_r[i_fix_slot].emitted;
+  assign joined_emitted = fix_valid && slot_meta_r[fix_slot_r].emitted;
   assign cb_owes = i_cb_ll && touched_r[head_r] &&
       (termed_r[head_r] ? (pass_r[head_r] && !repeat_r[head_r]) :
-                          (fix_valid && (i_fix_slot == head_r) && fix_pass && !fix_repeat &&
+                          (fix_valid && (fix_slot_r == head_r) && fix_pass && !fix_repeat &&
                            !fix_stale));
 
   always_comb begin
@@ -433,9 +447,9 @@ module kd_fv_ll_join
       fc_owed_r <= '0;
     end else begin
       if (cb_valid) fc_owed_r[head_r] <= cb_owes;
-      if (fix_valid && cb_ll_r[i_fix_slot] && !complete_r[i_fix_slot] && fix_pass &&
-          touched_r[i_fix_slot] && !fix_repeat && !fix_stale) begin
-        fc_owed_r[i_fix_slot] <= 1'b1;
+      if (fix_valid && cb_ll_r[fix_slot_r] && !complete_r[fix_slot_r] && fix_pass &&
+          touched_r[fix_slot_r] && !fix_repeat && !fix_stale) begin
+        fc_owed_r[fix_slot_r] <= 1'b1;
       end
       if (fc_taken) fc_owed_r[fc_slot] <= 1'b0;
     end
@@ -465,7 +479,7 @@ module kd_fv_ll_join
   // Every joined flit with an emitted copy gives that copy its verdict, and no other flit gives one
   a_verdict_at_join :
   assert property (@(posedge i_clk) !i_rst_n || !joined_emitted ||
-                   (o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index)));
+                   (o_vd_valid && (o_vd_index == slot_meta_r[fix_slot_r].index)));
   a_verdict_only_at_join :
   assert property (@(posedge i_clk) !i_rst_n || !o_vd_valid || joined_emitted);
   // A passing repeat or flit of the previous link is aborted, and nothing else is aborted at the join
@@ -503,7 +517,7 @@ module kd_fv_ll_join
   cover property (@(posedge i_clk) i_rst_n && joined_emitted && fix_stale && fix_pass);
   c_repeat_corrected_number :
   cover property (@(posedge i_clk) i_rst_n && o_vd_valid && (vd_reason == LLV_ABORTED) &&
-                  !fix_stale && num_fixed_r[i_fix_slot]);
+                  !fix_stale && num_fixed_r[fix_slot_r]);
   c_new_behind :
   cover property (@(posedge i_clk) i_rst_n && fix_deliver && fix_near);
   c_restart_behind :
@@ -517,7 +531,7 @@ module kd_fv_ll_join
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd_valid |-> vd_tag == tag_r[o_vd_index]);
   a_verdict_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   joined_emitted |-> o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index));
+                   joined_emitted |-> o_vd_valid && (o_vd_index == slot_meta_r[fix_slot_r].index));
   a_verdict_only_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd_valid |-> joined_emitted);
   a_repeat_aborted :

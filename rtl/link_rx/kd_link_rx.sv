@@ -110,17 +110,21 @@ module kd_link_rx
   logic fix_valid;
   logic [31:0] fix_delta;
   logic [RX_SLOT_W-1:0] fix_slot;
+  logic fix_next_valid;
+  logic [RX_SLOT_W-1:0] fix_next_slot;
   logic fix_idle;
 
   kd_crc_fix u_crc_fix (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (i_dec_status_valid),
-      .i_status(i_dec_status),
-      .o_valid (fix_valid),
-      .o_delta (fix_delta),
-      .o_slot  (fix_slot),
-      .o_idle  (fix_idle)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_dec_status_valid),
+      .i_status    (i_dec_status),
+      .o_valid     (fix_valid),
+      .o_delta     (fix_delta),
+      .o_slot      (fix_slot),
+      .o_next_valid(fix_next_valid),
+      .o_next_slot (fix_next_slot),
+      .o_idle      (fix_idle)
   );
 
   // JOIN AND LL VERDICTS
@@ -160,6 +164,8 @@ module kd_link_rx
       .i_fix_valid       (fix_valid),
       .i_fix_delta       (fix_delta),
       .i_fix_slot        (fix_slot),
+      .i_next_valid      (fix_next_valid),
+      .i_next_slot       (fix_next_slot),
       .i_beat_valid      (i_dec_beat_valid),
       .i_beat            (i_dec_beat),
       .i_beat_idx        (i_dec_beat_idx),

@@ -36,6 +36,8 @@ module kd_ll_join
     input logic                           i_fix_valid,
     input logic           [         31:0] i_fix_delta,
     input logic           [RX_SLOT_W-1:0] i_fix_slot,
+    input logic                           i_next_valid,    // a term comes in the next cycle
+    input logic           [RX_SLOT_W-1:0] i_next_slot,
 
     // corrected beats
     input logic                      i_beat_valid,
@@ -145,6 +147,26 @@ module kd_ll_join
   logic alloc;
   logic [31:0] crc_diff_in;
 
+  // Table entry of the next term, read a cycle ahead
+  typedef struct packed {
+    logic crc_seen;
+    logic [31:0] crc_diff;
+    logic uncorr;
+    logic touched;
+    kd_ll_meta_t ll;
+    hdr_low_t hdr;
+    kd_ll_num_t number;
+    logic stale;
+    logic x8;
+    logic [63:0] win;
+    kd_ll_meta_t ll2;
+    logic win_touched;
+  } entry_t;
+  entry_t next_entry;
+  entry_t join_entry_r;
+  logic next_crc_here;
+  logic [RX_SLOTS-1:0] stale_nxt;
+
   // Join
   logic fix_crc_here;
   logic join_valid;
@@ -247,6 +269,32 @@ module kd_ll_join
     end
   end
 
+  // NEXT TERM ENTRY
+  // The slot select of the tables fans out over every entry, too slow ahead of the verdict in the
+  // cycle of the term. The entry is read a cycle early with the slot of the next term, and a CRC
+  // or link-up mark written to it in that cycle is forwarded. Every other field is written at the
+  // latest with the status of the flit, which comes before that cycle.
+  assign next_crc_here = i_crc_valid && (crc_slot_r == i_next_slot);
+
+  always_comb begin
+    next_entry.crc_seen    = crc_seen_r[i_next_slot] || next_crc_here;
+    next_entry.crc_diff    = next_crc_here ? crc_diff_in : crc_diff_r[i_next_slot];
+    next_entry.uncorr      = uncorr_r[i_next_slot];
+    next_entry.touched     = touched_r[i_next_slot];
+    next_entry.ll          = ll_r[i_next_slot];
+    next_entry.hdr         = hdr_r[i_next_slot];
+    next_entry.number      = number_r[i_next_slot];
+    next_entry.stale       = stale_nxt[i_next_slot];
+    next_entry.x8          = x8_r[i_next_slot];
+    next_entry.win         = win_r[i_next_slot];
+    next_entry.ll2         = ll2_r[i_next_slot];
+    next_entry.win_touched = win_touched_r[i_next_slot];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_next_valid) join_entry_r <= next_entry;
+  end
+
   // JOIN
   // The raw CRC leaves one cycle after the last raw beat and the term at least
   // two cycles after a status that follows that beat, so the CRC is always
@@ -254,10 +302,10 @@ module kd_ll_join
   assign fix_crc_here = crc_seen_r[i_fix_slot] || (i_crc_valid && (crc_slot_r == i_fix_slot));
   assign join_valid = i_fix_valid;
   assign join_slot = i_fix_slot;
-  assign join_crc_diff = crc_seen_r[i_fix_slot] ? crc_diff_r[i_fix_slot] : crc_diff_in;
-  assign join_uncorr = uncorr_r[join_slot];
-  assign join_touched = touched_r[join_slot];
-  assign join_ll = ll_r[join_slot];
+  assign join_crc_diff = join_entry_r.crc_seen ? join_entry_r.crc_diff : crc_diff_in;
+  assign join_uncorr = join_entry_r.uncorr;
+  assign join_touched = join_entry_r.touched;
+  assign join_ll = join_entry_r.ll;
 
   // HEADER AND NUMBER CORRECTION
   // The status error list corrects byte 0 of the raw header and bytes 6 and 7 of the message
@@ -290,14 +338,14 @@ module kd_ll_join
   // A message number already in the window is a repeat: the flit was read twice whole. A flit of the
   // previous link joined after link-up is refused, because its number belongs to the old window.
   assign join_pass = !join_uncorr && ((join_crc_diff ^ i_fix_delta) == '0);
-  assign join_hdr = hdr_r[join_slot];
+  assign join_hdr = join_entry_r.hdr;
   assign join_has_ll = join_hdr.ll && (join_hdr.ftype != FT_CONTROL);
-  assign join_number = number_r[join_slot];
+  assign join_number = join_entry_r.number;
   assign join_behind = window_high_r - join_number;
   assign join_ahead = join_number - window_high_r;
   assign join_in_window = window_valid_r && (join_behind < kd_ll_num_t'(LL_WINDOW));
   assign join_repeat = join_has_ll && join_in_window && window_map_r[join_behind[WINDOW_IDX_W-1:0]];
-  assign join_stale = stale_r[join_slot];
+  assign join_stale = join_entry_r.stale;
   assign join_deliver = join_valid && join_pass && join_has_ll && !join_repeat && !join_stale;
 
   always_comb begin
@@ -329,12 +377,12 @@ module kd_ll_join
     end
   end
 
-  assign join_ll2 = ll2_r[join_slot];
-  assign join_win_hdr = win_r[join_slot][31:0];
-  assign join_win_desc = win_r[join_slot][63:32];
+  assign join_ll2 = join_entry_r.ll2;
+  assign join_win_hdr = join_entry_r.win[31:0];
+  assign join_win_desc = join_entry_r.win[63:32];
   // The corrected window must pass the checks of the tap, or stream data that looks like a window
   // in a type 1 flit would be delivered as a message
-  assign join_has_win = x8_r[join_slot] && (join_hdr.ftype != FT_PAYLOAD) &&
+  assign join_has_win = join_entry_r.x8 && (join_hdr.ftype != FT_PAYLOAD) &&
       (join_win_hdr == LL_WIN_HDR) && (join_win_desc.rsvd == '0) && (join_win_desc.length != '0) &&
       (join_win_desc.length <= LL_LEN_W'(LL_BYTES));
   assign join_number2 = join_win_desc.number;
@@ -347,7 +395,7 @@ module kd_ll_join
   always_comb begin
     if (!join_pass) join_reason2 = LLV_BAD;
     else if (join_repeat2 || join_stale) join_reason2 = LLV_ABORTED;
-    else if (win_touched_r[join_slot]) join_reason2 = LLV_CORRECTED;
+    else if (join_entry_r.win_touched) join_reason2 = LLV_CORRECTED;
     else join_reason2 = LLV_COMMIT;
   end
 
@@ -584,17 +632,56 @@ module kd_ll_join
     joining[join_slot] = join_valid;
   end
 
+  always_comb begin
+    stale_nxt = stale_r;
+    if (i_init) stale_nxt = stale_r | (live_r & ~done_r & ~joining);
+    if (alloc) stale_nxt[raw_slot_r] = 1'b0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stale_r <= '0;
     end else begin
-      if (i_init) stale_r <= stale_r | (live_r & ~done_r & ~joining);
-      if (alloc) stale_r[raw_slot_r] <= 1'b0;
+      stale_r <= stale_nxt;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The early slot is the slot of the term, and the entry read with it still matches the tables
+  logic   next_valid_r;
+  slot_t  next_slot_r;
+  entry_t fix_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) next_valid_r <= 1'b0;
+    else next_valid_r <= i_next_valid;
+    next_slot_r <= i_next_slot;
+  end
+
+  always_comb begin
+    fix_entry.crc_seen    = crc_seen_r[i_fix_slot];
+    fix_entry.crc_diff    = crc_seen_r[i_fix_slot] ? crc_diff_r[i_fix_slot] : join_entry_r.crc_diff;
+    fix_entry.uncorr      = uncorr_r[i_fix_slot];
+    fix_entry.touched     = touched_r[i_fix_slot];
+    fix_entry.ll          = ll_r[i_fix_slot];
+    fix_entry.hdr         = hdr_r[i_fix_slot];
+    fix_entry.number      = number_r[i_fix_slot];
+    fix_entry.stale       = stale_r[i_fix_slot];
+    fix_entry.x8          = x8_r[i_fix_slot];
+    fix_entry.win         = win_r[i_fix_slot];
+    fix_entry.ll2         = ll2_r[i_fix_slot];
+    fix_entry.win_touched = win_touched_r[i_fix_slot];
+  end
+
+  a_next_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fix_valid |-> next_valid_r && (next_slot_r == i_fix_slot));
+  a_next_after_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_next_valid |-> status_seen_r[i_next_slot]);
+  a_next_entry_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fix_valid |-> join_entry_r == fix_entry);
   // Status arrives before any corrected beat and before its CRC term
   a_beat_after_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
