@@ -130,6 +130,14 @@ Receive path
    its RAM when that register is empty or its line leaves in the same cycle.
 7. LL verdicts leave per flit as soon as the flit's status and CRC term are known.
 
+The verdict of ``kd_ll_join`` leaves without a register in the cycle of the term, so the joiner does not
+read its slot tables with the slot of the term. ``kd_crc_fix`` gives the slot of its next term one cycle
+early (the slot of its look-up stage), and the joiner reads the entry of that slot from every table into one
+register. A raw CRC or a link-up mark written to that slot in the same cycle is forwarded into the register.
+The other fields of the entry are complete by then, because the status of a flit comes at least one cycle
+before its term is announced. The verdict logic thus starts from registers, and no select bit has to reach
+all 16 entries of every table ahead of it.
+
 Decoder output
 --------------
 

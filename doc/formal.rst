@@ -330,8 +330,9 @@ The harness models the raw beat stream, the LL port and the decoder from the rul
 before the flit's last beat cuts the copy, which the LL port answers itself. The decoder keeps a beat that
 comes with the abort only when it completes its flit, gives complete flits consecutive slots, and gives each
 one status, one CRC term and one corrected beat 0, in any order between flits but in that order within one.
-Statuses and terms name free slots; the harness takes only those the decoder could give. The raw CRC follows
-one cycle after the last beat. The CRC words and the correction term stand on one bit each, because the
+Statuses and terms name free slots; the harness takes only those the decoder could give. A term is
+announced with its slot one cycle before it comes, as ``kd_crc_fix`` does, and only for a slot whose status
+is in. The raw CRC follows one cycle after the last beat. The CRC words and the correction term stand on one bit each, because the
 joiner compares them whole. Every raw header is a payload header with a free message number, and a status
 can correct the number through error entries at positions 6 and 7. The harness keeps its own record of
 the rule as a list of the numbers delivered since link-up or since the window last restarted, with the

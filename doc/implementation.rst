@@ -144,11 +144,12 @@ Synthesis results
 Slow corner, ideal clock, before placement. Slack is the worst setup slack, and the worst path is given with
 its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``. The
 per-instance slack of ``kd_rs_dec`` was taken again with ``FROM=kd_rs_dec`` on the netlist of that run,
-because the instance breakdown was added to the report after it. The ``kd_link_tx``,
-``kd_link_rx`` and ``kd_adapter`` rows are from runs on the RTL of commit 170c83e, with the LL window at
-x8. On a shared machine the two units took 12 and 29 minutes of wall time with ``NUM_CORES=2``, with at
-most 1.0 and 1.6 GB resident, and the whole design 1 hour 20 minutes, 75 minutes of it in the Yosys step,
-with at most 3.7 GB resident in one process (``/usr/bin/time -v``).
+because the instance breakdown was added to the report after it. The ``kd_link_tx`` and ``kd_adapter``
+rows are from runs on the RTL of commit 170c83e, with the LL window at x8, and the ``kd_link_rx`` row from
+commit 7e733b2, which reads the joiner's slot tables a cycle ahead (below). On a shared machine the two
+units took 12 and 34 minutes of wall time with ``NUM_CORES=2``, with at most 1.0 and 1.6 GB resident, and
+the whole design 1 hour 20 minutes, 75 minutes of it in the Yosys step, with at most 3.7 GB resident in
+one process (``/usr/bin/time -v``).
 
 .. list-table::
    :header-rows: 1
@@ -169,10 +170,10 @@ with at most 3.7 GB resident in one process (``/usr/bin/time -v``).
      - -24.3
      - ``i_ll_valid`` to ``g_class[3].u_msgq/rem0_r[5]`` (32)
    * - ``kd_link_rx``
-     - 377,202 (54 ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``)
-     - 63,248.8
-     - +5.2
-     - ``u_crc_fix/o_slot[1]`` to ``o_vd2_reason[0]`` (28)
+     - 379,999 (54 ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``)
+     - 63,524.6
+     - +135.8
+     - ``u_join/join_number[9]`` to ``o_vd2_reason[0]`` (20)
    * - ``kd_regs``
      - 6,333
      - 924.7
@@ -254,10 +255,12 @@ words, the second verdict and their reads to the same tables.
 
 The verdicts leave ``kd_ll_join`` and ``kd_ll_port`` without a register, because at x16 the 10 cycles from
 the last beat to the verdict are all in use (``architecture.rst``). The fix therefore belongs to the
-select: ``kd_crc_fix`` gives the joiner the slot of the next term a cycle early, from ``stage1_slot_r``,
-and the joiner registers it one-hot, or in one copy per group of tables, so that no select bit fans out
-over every entry of every table. That is not built, and the miss is listed in ``known_issues.rst``. No
-timing exception is taken.
+select. Since commit 7e733b2 ``kd_crc_fix`` gives the joiner the slot of the next term a cycle early, from
+``stage1_slot_r``, and the joiner reads the whole table entry of that slot into a register, so the verdict
+logic starts from registers. We chose this over a one-hot or copied select because it takes the table
+reads out of the verdict cycle altogether, where a one-hot select bit would still drive the 147 bits of
+its slot's entry. The register holds those 147 bits, and the unit grew by 2,797 cells and 275.8 um2. The whole design has not been synthesized again on that commit, so the miss above is
+still listed in ``known_issues.rst``. No timing exception is taken.
 
 The worst endpoint of ``u_rs_dec`` has +92.4 ps, from the log register ``c_log_y1_r`` of fast path 0
 through the status arbiter to the short flit mask of the flit buffer (``short_r``). On commit 1d72e96 the
@@ -283,10 +286,15 @@ and 165,492.0 um2. Its worst path ran from the tail pointer of class queue 2 (``
 with 1,005,386 cells and 157,576.4 um2.
 
 The worst decoder paths start at the log registers of the fast path and end in the status register or the
-solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` alone the five worst paths start at
-the slot register of ``u_crc_fix`` and run through the verdict logic of ``kd_ll_join`` to its verdict
-outputs (``o_vd2_reason``, ``o_vd_index``, ``o_vd_tag``), with +5.2 to +60.4 ps in 26 to 28 levels
-against the output delay of 624.9 ps.
+solved mask of the flit buffer, after the status arbiter. In ``kd_link_rx`` alone on commit 170c83e the
+five worst paths started at the slot register of ``u_crc_fix`` and ran through the slot table reads and
+the verdict logic of ``kd_ll_join`` to its verdict outputs (``o_vd2_reason``, ``o_vd_index``,
+``o_vd_tag``), with +5.2 to +60.4 ps in 26 to 28 levels against the output delay of 624.9 ps. On commit
+7e733b2 the worst path runs from the entry register of the joiner through both window checks to
+``o_vd2_reason[0]`` (+135.8 ps, 20 levels). The other verdict outputs have +200.5 ps (``o_vd2_reason[1]``),
++558.5 ps (``o_vd_reason``), +1,222.1 ps (the valids) and +1,284.1 ps (index and tag). The entry register
+itself is loaded with +971.9 ps at worst, from ``i_abort`` through the stale mark. These per-output
+figures were taken with OpenSTA on the netlist of that run.
 
 Receive unit area
 -----------------

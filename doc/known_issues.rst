@@ -57,9 +57,12 @@ Failing tests and missed targets
        ``u_link_rx.u_crc_fix``, which selects the slot table entries of ``kd_ll_join``. Synthesis buffers
        that bit through a chain of 21 buffers before the table reads, and the verdict then passes the
        joiner and the verdict select of ``kd_ll_port`` without a register, because the verdict budget is
-       used in full at x16. The worst path has 31 levels. The fix to build is in the RTL: the joiner
-       takes the slot of the next term a cycle early from ``kd_crc_fix`` and registers it one-hot or in
-       copies, so that no select bit fans out over every table entry. No timing exception is taken.
+       used in full at x16. The worst path has 31 levels. Commit 7e733b2 fixes the select in the RTL: the
+       joiner takes the slot of the next term a cycle early from ``kd_crc_fix`` and reads its table entry
+       into a register, so the verdict logic starts from registers. ``make synth UNIT=kd_link_rx`` on that
+       commit gives +135.8 ps (from the entry register to ``o_vd2_reason[0]``, 20 levels), against +5.2 ps
+       on commit 170c83e. The whole design has not been synthesized again, so the miss stays listed until
+       ``make synth UNIT=kd_adapter`` has been run on the fix. No timing exception is taken.
    * - ``kd_link_tx`` on its own constraints
      - ``make synth UNIT=kd_link_tx`` on commit 170c83e, with the LL window at x8, misses setup by 24.3 ps
        (216,193 cells with 144 register files, 39,495.2 um2). Three endpoints fail, bit 5 of ``rem0_r`` in

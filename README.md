@@ -133,7 +133,8 @@ and were not repeated; `kd_ll_port` was repeated for its slack only. `kd_link_tx
 synthesized alone once missed by 55.3 ps on paths from its `i_abort` input; the abort now enters the slot
 decision a cycle late. On commit 170c83e, with the LL window at x8, it misses by 24.3 ps on paths from
 its `i_ll_valid` input into three class queues, a known issue. `kd_link_rx` on the same commit meets
-timing with +5.2 ps. `kd_lane` was not repeated after the
+timing with +5.2 ps, and with +135.8 ps on commit 7e733b2, where the LL joiner reads its slot tables a
+cycle ahead. `kd_lane` was not repeated after the
 change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole design was synthesized on
 commit 170c83e (`make synth UNIT=kd_adapter`), with the LL window at x8, the WRR debt limit and the refusal
 of flits of the previous link: 1,033,550 cells with 236 register files and 161,153.2 um2. It misses the
@@ -153,7 +154,7 @@ to the output `o_llv_index` (31 levels). Its area per module and the cuts we pro
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
 | `kd_rs_dec` | | 208,160 and 14 register files | +448 ps |
-| `kd_link_rx` | 403,196 (+502.5 ps) | 377,202 and 78 register files (commit 170c83e) | +5.2 ps |
+| `kd_link_rx` | 403,196 (+502.5 ps) | 379,999 and 78 register files (commit 7e733b2, LL joiner tables read a cycle ahead; 377,202 with +5.2 ps on commit 170c83e) | +135.8 ps |
 | `kd_tx_fec` | | 39,828 | +141 ps |
 | `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
