@@ -176,7 +176,10 @@ module kd_fv_ll_join
   logic [SLOTS-1:0][LL_TAG_W-1:0] cb2_tag_r;
   logic [2:0] cb_ll_count_r;
   logic st_valid;
+  logic next_valid;
+  logic fix_valid_r;
   logic fix_valid;
+  logic [RX_SLOT_W-1:0] fix_slot_r;
   logic cb_valid;
   logic cb_pushes;  // the corrected beat puts a final copy into the joiner's queue
   logic fix_pass;
@@ -187,13 +190,22 @@ module kd_fv_ll_join
   kd_seg_hdr_t cb_win_hdr;
 
   assign st_valid = i_st_go && complete_r[i_st_slot] && !status_r[i_st_slot];
-  assign fix_valid = i_fix_go && status_r[i_fix_slot] && !termed_r[i_fix_slot];
+  assign next_valid = i_fix_go && status_r[i_fix_slot] && !termed_r[i_fix_slot] &&
+      !(fix_valid && (fix_slot_r == i_fix_slot));
+  assign fix_valid = fix_valid_r;
+
+  // A term comes in the cycle after its slot is announced, as kd_crc_fix gives it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fix_valid_r <= 1'b0;
+    else fix_valid_r <= next_valid;
+    fix_slot_r <= i_fix_slot;
+  end
   // Corrected beats leave in slot order once the flit has its status. At most four final copies
   // enter the joiner's queue between resets, which keeps the queue within its depth.
   assign cb_pushes = i_cb_ll && (!cb_second_r || slot_win_type_r[head_r]);
   assign cb_valid = i_cb_go && complete_r[head_r] && status_r[head_r] &&
       !(cb_pushes && (cb_ll_count_r == 3'd4));
-  assign fix_pass = !uncorr_r[i_fix_slot] && (fix_delta == slot_crc_r[i_fix_slot]);
+  assign fix_pass = !uncorr_r[fix_slot_r] && (fix_delta == slot_crc_r[fix_slot_r]);
 
   // REPEAT MODEL
   // The delivered numbers since link-up or since the window last restarted, and the highest one.
@@ -276,13 +288,13 @@ module kd_fv_ll_join
   logic [SLOTS-1:0] num_fixed_r;  // the status corrected the number
   logic [SLOTS-1:0] num2_fixed_r;
 
-  assign fix_num = slot_num_r[i_fix_slot];
-  assign fix_num2 = slot_num2_r[i_fix_slot];
+  assign fix_num = slot_num_r[fix_slot_r];
+  assign fix_num2 = slot_num2_r[fix_slot_r];
   assign fix_near = ref_near(ref_r, fix_num);
-  assign fix_has_win = X8 && slot_x8_r[i_fix_slot] && slot_win_type_r[i_fix_slot] &&
-      slot_win_r[i_fix_slot];
-  assign fix_repeat = slot_ll_r[i_fix_slot] && ref_held(ref_r, fix_num);
-  assign fix_deliver = fix_valid && fix_pass && slot_ll_r[i_fix_slot] && !fix_repeat && !fix_stale;
+  assign fix_has_win = X8 && slot_x8_r[fix_slot_r] && slot_win_type_r[fix_slot_r] &&
+      slot_win_r[fix_slot_r];
+  assign fix_repeat = slot_ll_r[fix_slot_r] && ref_held(ref_r, fix_num);
+  assign fix_deliver = fix_valid && fix_pass && slot_ll_r[fix_slot_r] && !fix_repeat && !fix_stale;
   assign ref_mid = fix_deliver ? ref_deliver(ref_r, fix_num) : ref_r;
   assign fix_repeat2 = fix_has_win && ref_held(ref_mid, fix_num2);
   assign fix_deliver2 = fix_valid && fix_pass && fix_has_win && !fix_repeat2 && !fix_stale;
@@ -297,8 +309,8 @@ module kd_fv_ll_join
       ref_r <= ref_nxt;
     end
     if (fix_valid) begin
-      repeat_r[i_fix_slot]  <= fix_repeat || fix_stale;
-      repeat2_r[i_fix_slot] <= fix_repeat2 || fix_stale;
+      repeat_r[fix_slot_r]  <= fix_repeat || fix_stale;
+      repeat2_r[fix_slot_r] <= fix_repeat2 || fix_stale;
     end
   end
 
@@ -312,12 +324,12 @@ module kd_fv_ll_join
 
   always_comb begin
     fix_mask = '0;
-    fix_mask[i_fix_slot] = fix_valid;
+    fix_mask[fix_slot_r] = fix_valid;
     open_mask = '0;
     open_mask[tail_r] = (raw_idx_r != '0);
   end
 
-  assign fix_stale = old_link_r[i_fix_slot];
+  assign fix_stale = old_link_r[fix_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,7 +337,7 @@ module kd_fv_ll_join
       old_link_r <= '0;
     end else begin
       if (raw_last) unjoined_r[tail_r] <= 1'b1;
-      if (fix_valid) unjoined_r[i_fix_slot] <= 1'b0;
+      if (fix_valid) unjoined_r[fix_slot_r] <= 1'b0;
       if (i_init) old_link_r <= old_link_r | (unjoined_r & ~fix_mask) | open_mask;
       if (raw_beat0 && !i_abort) old_link_r[tail_r] <= 1'b0;
     end
@@ -355,7 +367,7 @@ module kd_fv_ll_join
         cb2_left_r[tail_r] <= 1'b0;
       end
       if (st_valid) status_r[i_st_slot] <= 1'b1;
-      if (fix_valid) termed_r[i_fix_slot] <= 1'b1;
+      if (fix_valid) termed_r[fix_slot_r] <= 1'b1;
       if (cb_valid) begin
         if (cb_second_r) cb2_left_r[head_r] <= 1'b1;
         else cb_left_r[head_r] <= 1'b1;
@@ -390,7 +402,7 @@ module kd_fv_ll_join
       num_fixed_r[i_st_slot]   <= (i_st_num_flip != '0);
       num2_fixed_r[i_st_slot]  <= (i_st_num2_flip != '0);
     end
-    if (fix_valid) pass_r[i_fix_slot] <= fix_pass;
+    if (fix_valid) pass_r[fix_slot_r] <= fix_pass;
     if (cb_valid && !cb_second_r) cb_tag_r[head_r] <= i_cb_tag;
     if (cb_valid && cb_second_r) cb2_tag_r[head_r] <= i_cb_tag;
   end
@@ -492,7 +504,9 @@ module kd_fv_ll_join
       .i_status          (status),
       .i_fix_valid       (fix_valid),
       .i_fix_delta       (fix_delta),
-      .i_fix_slot        (i_fix_slot),
+      .i_fix_slot        (fix_slot_r),
+      .i_next_valid      (next_valid),
+      .i_next_slot       (i_fix_slot),
       .i_beat_valid      (cb_valid),
       .i_beat            (cb_beat),
       .i_beat_idx        (cb_second_r ? WINDOW_BEAT : BEAT_IDX_W'(0)),
@@ -568,9 +582,9 @@ module kd_fv_ll_join
   kd_ll_meta_t fc_meta;
 
   assign fc_taken = o_fc_valid && i_fc_ready;
-  assign joined_emitted = fix_valid && slot_meta_r[i_fix_slot].emitted;
-  assign joined_emitted2 = fix_valid && slot_meta2_r[i_fix_slot].emitted;
-  assign fix_here = fix_valid && (i_fix_slot == head_r);
+  assign joined_emitted = fix_valid && slot_meta_r[fix_slot_r].emitted;
+  assign joined_emitted2 = fix_valid && slot_meta2_r[fix_slot_r].emitted;
+  assign fix_here = fix_valid && (fix_slot_r == head_r);
   assign cb_owes = i_cb_ll && touched_r[head_r] &&
       (termed_r[head_r] ? (pass_r[head_r] && !repeat_r[head_r]) :
                           (fix_here && fix_pass && !fix_repeat && !fix_stale));
@@ -601,13 +615,13 @@ module kd_fv_ll_join
     end else begin
       if (cb_valid && !cb_second_r) fc_owed_r[head_r] <= cb_owes;
       if (cb_valid && cb_second_r) fc_owed2_r[head_r] <= cb2_owes;
-      if (fix_valid && cb_left_r[i_fix_slot] && cb_ll_r[i_fix_slot] && fix_pass &&
-          touched_r[i_fix_slot] && !fix_repeat && !fix_stale) begin
-        fc_owed_r[i_fix_slot] <= 1'b1;
+      if (fix_valid && cb_left_r[fix_slot_r] && cb_ll_r[fix_slot_r] && fix_pass &&
+          touched_r[fix_slot_r] && !fix_repeat && !fix_stale) begin
+        fc_owed_r[fix_slot_r] <= 1'b1;
       end
-      if (fix_valid && cb2_left_r[i_fix_slot] && cb_win_r[i_fix_slot] && fix_pass &&
-          win_touched_r[i_fix_slot] && !fix_repeat2 && !fix_stale) begin
-        fc_owed2_r[i_fix_slot] <= 1'b1;
+      if (fix_valid && cb2_left_r[fix_slot_r] && cb_win_r[fix_slot_r] && fix_pass &&
+          win_touched_r[fix_slot_r] && !fix_repeat2 && !fix_stale) begin
+        fc_owed2_r[fix_slot_r] <= 1'b1;
       end
       if (fc_taken && !fc_win) fc_owed_r[fc_slot] <= 1'b0;
       if (fc_taken && fc_win) fc_owed2_r[fc_slot] <= 1'b0;
@@ -649,12 +663,12 @@ module kd_fv_ll_join
   // Every joined flit with an emitted copy gives that copy its verdict, and no other flit gives one
   a_verdict_at_join :
   assert property (@(posedge i_clk) !i_rst_n || !joined_emitted ||
-                   (o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index)));
+                   (o_vd_valid && (o_vd_index == slot_meta_r[fix_slot_r].index)));
   a_verdict_only_at_join :
   assert property (@(posedge i_clk) !i_rst_n || !o_vd_valid || joined_emitted);
   a_verdict2_at_join :
   assert property (@(posedge i_clk) !i_rst_n || !joined_emitted2 ||
-                   (o_vd2_valid && (o_vd2_index == slot_meta2_r[i_fix_slot].index)));
+                   (o_vd2_valid && (o_vd2_index == slot_meta2_r[fix_slot_r].index)));
   a_verdict2_only_at_join :
   assert property (@(posedge i_clk) !i_rst_n || !o_vd2_valid || joined_emitted2);
   // A passing repeat or flit of the previous link is aborted, and nothing else is aborted at the join
@@ -705,7 +719,7 @@ module kd_fv_ll_join
   cover property (@(posedge i_clk) i_rst_n && joined_emitted && fix_stale && fix_pass);
   c_repeat_corrected_number :
   cover property (@(posedge i_clk) i_rst_n && o_vd_valid && (vd_reason == LLV_ABORTED) &&
-                  !fix_stale && num_fixed_r[i_fix_slot]);
+                  !fix_stale && num_fixed_r[fix_slot_r]);
   c_new_behind :
   cover property (@(posedge i_clk) i_rst_n && fix_deliver && fix_near);
   c_restart_behind :
@@ -723,7 +737,7 @@ module kd_fv_ll_join
                   !fix_stale && fix_deliver && (fix_num2 == fix_num));
   c_window_repeat_corrected_number :
   cover property (@(posedge i_clk) i_rst_n && o_vd2_valid && (vd2_reason == LLV_ABORTED) &&
-                  !fix_stale && num2_fixed_r[i_fix_slot]);
+                  !fix_stale && num2_fixed_r[fix_slot_r]);
   c_window_final :
   cover property (@(posedge i_clk) i_rst_n && fc_taken && fc_win && !o_fc_hidden);
   c_window_hidden_final :
@@ -741,12 +755,12 @@ module kd_fv_ll_join
                    o_vd2_valid |-> vd2_tag == tag_r[o_vd2_index]);
   a_verdict_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   joined_emitted |-> o_vd_valid && (o_vd_index == slot_meta_r[i_fix_slot].index));
+                   joined_emitted |-> o_vd_valid && (o_vd_index == slot_meta_r[fix_slot_r].index));
   a_verdict_only_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd_valid |-> joined_emitted);
   a_verdict2_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   joined_emitted2 |-> o_vd2_valid && (o_vd2_index == slot_meta2_r[i_fix_slot].index));
+                   joined_emitted2 |-> o_vd2_valid && (o_vd2_index == slot_meta2_r[fix_slot_r].index));
   a_verdict2_only_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vd2_valid |-> joined_emitted2);
   a_repeat_aborted :
