@@ -237,13 +237,21 @@ module tb_link_tx_packer;
   int used_lines[NC];  // lines started and not yet freed
   int freed_total[NC];
   int free_due[NC][$];  // cycle at which each started line is freed
+  int free_rate[NC];  // most lines freed per 1,000 cycles, 0 for no limit
+  int free_budget[NC];  // thousandths of a line the limit still allows
 
   always @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      if (free_rate[c] == 0) free_budget[c] = 0;
+      else if (free_budget[c] < 64000) free_budget[c] += free_rate[c];
+    end
     peer_credit_valid <= 1'b0;
     if (rst_n) begin
       int c;
       c = $urandom % NC;
-      while (!credit_stop[c] && free_due[c].size() != 0 && free_due[c][0] <= cycle) begin
+      while (!credit_stop[c] && free_due[c].size() != 0 && free_due[c][0] <= cycle &&
+             (free_rate[c] == 0 || free_budget[c] >= 1000)) begin
+        if (free_rate[c] != 0) free_budget[c] -= 1000;
         void'(free_due[c].pop_front());
         used_lines[c]--;
         freed_total[c]++;
@@ -680,7 +688,7 @@ module tb_link_tx_packer;
 
   function automatic bit class_ready(int c);
     int credit;
-    credit = int'(class_buf_lines(kd_class_e'(c))) - int'(8'(started_lines[c] - reported_freed[c]));
+    credit = int'(class_buf_lines(kd_class_e'(c))) - ((started_lines[c] - reported_freed[c]) & 255);
     return queued_words[c] > 0 && credit >= int'(READY_LINES);
   endfunction
 
@@ -698,9 +706,10 @@ module tb_link_tx_packer;
           string l;
           l = $sformatf("DBG %0d turn %0d", cycle, u_dut.u_plan.var_r.turn);
           for (int c = 0; c < NC; c++)
-            l = {l, $sformatf(" [%0d q%0d m%0d o%0d f%0d cr%0d]", c, queued_words[c], miss[c],
+            l = {l, $sformatf(" [%0d q%0d m%0d o%0d f%0d cr%0d tb%0d]", c, queued_words[c], miss[c],
                               u_dut.u_plan.var_r.offer[c].cur.words,
-                              u_dut.u_plan.var_r.offer[c].fresh.words, u_dut.u_plan.var_r.credit[c])};
+                              u_dut.u_plan.var_r.offer[c].fresh.words, u_dut.u_plan.var_r.credit[c],
+                              int'(class_buf_lines(kd_class_e'(c))) - ((started_lines[c] - reported_freed[c]) & 255))};
           $display("%s", l);
         end
         for (int c = 0; c < NC; c++) miss[c] = class_ready(c) ? miss[c] + 1 : 0;
@@ -937,6 +946,8 @@ module tb_link_tx_packer;
         u_dut.u_plan.var_r.offer[hold].bound.words == 8'd0;
   endfunction
 
+  int stall_lines[NC];  // lines a class had free at the stall starts, and lines freed during the stalls
+
   task automatic stall_rounds(int hold, bit wait_turn, int stall, int window, int rounds,
                               output int stall_words[NC], output int window_words[NC],
                               output int held, output int deepest);
@@ -972,7 +983,10 @@ module tb_link_tx_packer;
         repeat (500) @(posedge clk);
         continue;
       end
-      for (int c = 0; c < NC; c++) w0[c] = rx_words[c];
+      for (int c = 0; c < NC; c++) begin
+        w0[c] = rx_words[c];
+        stall_lines[c] += int'(class_buf_lines(kd_class_e'(c))) - used_lines[c] - freed_total[c];
+      end
       repeat (stall) begin
         @(posedge clk);
         for (int c = 0; c < NC; c++) begin
@@ -980,7 +994,10 @@ module tb_link_tx_packer;
             deepest = $signed(u_dut.u_plan.var_r.deficit[c]);
         end
       end
-      for (int c = 0; c < NC; c++) stall_words[c] += rx_words[c] - w0[c];
+      for (int c = 0; c < NC; c++) begin
+        stall_words[c] += rx_words[c] - w0[c];
+        stall_lines[c] += freed_total[c];
+      end
       if (turn_waits(hold)) held++;
       credit_stop[hold] = 1'b0;
       for (int c = 0; c < NC; c++) w0[c] = rx_words[c];
@@ -1068,6 +1085,171 @@ module tb_link_tx_packer;
     drain();
   endtask
 
+  // Hold class hold out of credit until it keeps the turn with words queued for SETTLE_CYCLES.
+  // A round in which its credit ran out outside its turn is let go and started again.
+  task automatic stall_holder(int hold, output bit ok);
+    int tries;
+    ok = 0;
+    tries = 0;
+    while (!ok && tries < 80) begin
+      int n;
+      int steady;
+      credit_stop[hold] = 1'b1;
+      n = 0;
+      steady = 0;
+      while (n < 5000 && steady < SETTLE_CYCLES) begin
+        @(posedge clk);
+        n++;
+        steady = turn_waits(hold) ? steady + 1 : 0;
+      end
+      if (steady >= SETTLE_CYCLES) begin
+        ok = 1;
+      end else begin
+        credit_stop[hold] = 1'b0;
+        tries++;
+        repeat (200 + $urandom % 800) @(posedge clk);
+      end
+    end
+    if (!ok) fail($sformatf("class %0d never waited for credit with the turn in %0d tries", hold, tries));
+  endtask
+
+  function automatic int longest_wait(int c);
+    return (miss[c] > wait_max[c]) ? miss[c] : wait_max[c];
+  endfunction
+
+  // Service bound beside a stalled holder: class late, of weight 1, has nothing queued when the first
+  // fill turn passes it, and starts right after. Each round gives the holder its credit back after a
+  // different delay, so that it returns during the fill turns of different classes.
+  task automatic bound_stall_case(logic [31:0] weights, int hold, int late, int first_delay, int step,
+                                  int rounds);
+    int worst;
+    int limit;
+    wrr_weights = weights;
+    limit = bound_slots(weights, '1, late);
+    worst = 0;
+    for (int r = 0; r < rounds; r++) begin
+      bit ok;
+
+      // every queue empty and every deficit dropped, then all classes but late saturate
+      traffic(~(NC'(1) << late), 512, 512);
+      repeat (3000) @(posedge clk);
+      stall_holder(hold, ok);
+      if (!ok) break;
+      repeat (8) @(posedge clk);
+      wait_clear();
+      cls_on[late] = 1'b1;
+      repeat (first_delay + r * step) @(posedge clk);
+      credit_stop[hold] = 1'b0;
+      repeat (4000) @(posedge clk);
+      $display("STALL BOUND round %0d: holder credit back after %0d cycles, class %0d waited %0d slots, bound %0d",
+               r, first_delay + r * step, late, longest_wait(late), limit);
+      if (longest_wait(late) > worst) worst = longest_wait(late);
+      drain();
+    end
+    $display("RESULT service bound beside a credit stall: class %0d waited at most %0d slots, bound %0d", late,
+             worst, limit);
+    if (worst > limit) fail($sformatf("class %0d waited %0d slots beside a credit stall, bound %0d", late, worst, limit));
+  endtask
+
+  // A filling class whose peer frees its lines at a fixed rate below its weight share beside a
+  // stalled holder. It gets what its credit allows (lines free at each stall start and lines freed
+  // during the stalls), and the other filling class the rest.
+  task automatic fill_credit_case(logic [NC-1:0] on, logic [31:0] weights, int hold, int bound_class,
+                                  int rate, int stall, int window, int rounds);
+    int stall_words[NC];
+    int window_words[NC];
+    int held;
+    int deepest;
+    int total;
+    int free_w;
+    real capacity;
+    real want_bound;
+    wrr_weights = weights;
+    traffic(on, 512, 512);
+    free_rate[bound_class] = rate;
+    repeat (1000) @(posedge clk);
+    for (int c = 0; c < NC; c++) stall_lines[c] = 0;
+    stall_rounds(hold, 1'b1, stall, window, rounds, stall_words, window_words, held, deepest);
+    free_rate[bound_class] = 0;
+    if (held != rounds) fail($sformatf("class %0d lost the turn in %0d stalls", hold, rounds - held));
+    total = 0;
+    free_w = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (!on[c] || c == hold) continue;
+      total += stall_words[c];
+      free_w += weight_of(weights, c);
+    end
+    capacity = 16.0 * real'(stall_lines[bound_class]);
+    want_bound = real'(total) * real'(weight_of(weights, bound_class)) / real'(free_w);
+    if (capacity < want_bound) want_bound = capacity;
+    for (int c = 0; c < NC; c++) begin
+      real want;
+      if (!on[c] || c == hold) continue;
+      if (c == bound_class) want = want_bound;
+      else want = (real'(total) - want_bound) * real'(weight_of(weights, c)) /
+          real'(free_w - weight_of(weights, bound_class));
+      $display("FILL CREDIT %h: class %0d placed %0d words during the stalls, target %0.0f (class %0d had credit for %0.0f words)",
+               weights, c, stall_words[c], want, bound_class, capacity);
+      if (real'(stall_words[c]) < want * 0.9 || real'(stall_words[c]) > want * 1.1)
+        fail($sformatf("class %0d placed %0d words during the stalls, target %0.0f", c, stall_words[c], want));
+    end
+    drain();
+  endtask
+
+  // Every class out of credit: the holder waits, then the other classes lose their credit too and
+  // nothing is placed for a while. Their credit returns one class at a time, the holder's last. The
+  // wait of every class from its credit return is taken against 2 + S.
+  task automatic stall_all_case(logic [NC-1:0] on, logic [31:0] weights, int hold, int gap, int rounds);
+    int worst[NC];
+    int others[$];
+    wrr_weights = weights;
+    traffic(on, 512, 512);
+    repeat (3000) @(posedge clk);
+    for (int c = 0; c < NC; c++) begin
+      worst[c] = 0;
+      if (on[c] && c != hold) others.push_back(c);
+    end
+    for (int r = 0; r < rounds; r++) begin
+      bit ok;
+      int n;
+      int quiet_cycles;
+      stall_holder(hold, ok);
+      if (!ok) break;
+      foreach (others[i]) credit_stop[others[i]] = 1'b1;
+
+      // wait for 40 cycles in a row without a placement
+      n = 0;
+      quiet_cycles = 0;
+      while (n < 10000 && quiet_cycles < 40) begin
+        @(posedge clk);
+        n++;
+        quiet_cycles = (take == '0) ? quiet_cycles + 1 : 0;
+      end
+      if (quiet_cycles < 40) fail("classes still placed words with their credit stopped");
+      wait_clear();
+      for (int k = 0; k < others.size(); k++) begin
+        credit_stop[others[(r+k)%others.size()]] = 1'b0;
+        repeat (gap) @(posedge clk);
+      end
+      credit_stop[hold] = 1'b0;
+      repeat (3000) @(posedge clk);
+      for (int c = 0; c < NC; c++) begin
+        if (!on[c]) continue;
+        if (longest_wait(c) > worst[c]) worst[c] = longest_wait(c);
+      end
+      void'(wait_report($sformatf("stall of every class, round %0d", r)));
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (!on[c]) continue;
+      $display("RESULT stall of every class: class %0d waited at most %0d slots, bound %0d", c, worst[c],
+               bound_slots(weights, on, c));
+      if (worst[c] > bound_slots(weights, on, c))
+        fail($sformatf("class %0d waited %0d slots after its credit returned, bound %0d", c, worst[c],
+                       bound_slots(weights, on, c)));
+    end
+    drain();
+  endtask
+
   kd_mode_t m;
   real eff;
   int words[NC];
@@ -1090,6 +1272,10 @@ module tb_link_tx_packer;
     quiet = 0;
     credit_manual = 1'b0;
     credit_stop = '0;
+    for (int c = 0; c < NC; c++) begin
+      free_rate[c] = 0;
+      free_budget[c] = 0;
+    end
     tie_armed = 1'b0;
     tie_class = 0;
     tie_first = -1;
@@ -1146,6 +1332,61 @@ module tb_link_tx_packer;
       m = '{WIDTH_X16, FEC_P16};
       link_up(m);
       stall_case(8'b0111_0000, 32'h024f_0000, 4, 2000, 1500, 20, 1'b1);
+      wrr_weights = 32'h1111_1111;
+    end else if (test_name == "link_tx_wrr_bound_stall") begin
+      // a light class that starts after the first fill turn passed it, beside a stalled heavy holder
+      do_reset();
+      credit_delay = 20;
+      ll_pct = 100;
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      bound_stall_case(32'hffff_ff1f, 0, 1, 250, 90, 10);
+      ll_pct = 0;
+      wrr_weights = 32'h1111_1111;
+    end else if (test_name == "link_tx_wrr_bound_x8") begin
+      // x8 with LL messages in beat 0 and the window of every flit
+      do_reset();
+      credit_delay = 20;
+      ll_pct = 100;
+      m = '{WIDTH_X8, FEC_P16};
+      link_up(m);
+      bound_case("light class 0 joins seven heaviest at x8", 32'hffff_fff1, 8'b1111_1110, 8'b1111_1111, 512,
+                 512);
+      bound_case("light class 1 joins seven heaviest at x8", 32'hffff_ff1f, 8'b1111_1101, 8'b1111_1111, 512,
+                 512);
+      traffic('1, 512, 512);
+      drain();
+      ll_pct = 0;
+      wrr_weights = 32'h1111_1111;
+    end else if (test_name == "link_tx_wrr_rate_fill") begin
+      // a heavy class that its peer holds to about 70% of the words, at four credit delays that move
+      // its credit returns across the flit phases
+      do_reset();
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      free_rate[0] = 575;
+      for (int d = 0; d < 4; d++) begin
+        credit_delay = 20 + d;
+        wrr_case(8'b0000_0111, 32'h0000_024f, 512, 512, 30000, 8'b0000_0001);
+      end
+      free_rate[0] = 0;
+      wrr_weights = 32'h1111_1111;
+    end else if (test_name == "link_tx_wrr_fill_credit") begin
+      // the heavier filling class runs out of credit a line at a time beside a stalled holder
+      do_reset();
+      credit_delay = 20;
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      fill_credit_case(8'b0111_0000, 32'h024f_0000, 4, 5, 340, 2000, 1500, 20);
+      wrr_weights = 32'h1111_1111;
+    end else if (test_name == "link_tx_wrr_stall_all") begin
+      // the holder and every other class out of credit, credit back one class at a time
+      do_reset();
+      credit_delay = 20;
+      m = '{WIDTH_X16, FEC_P16};
+      link_up(m);
+      stall_all_case(8'b1111_0000, 32'h222f_0000, 4, 300, 6);
+      stall_all_case('1, 32'h1111_11f1, 1, 200, 4);
       wrr_weights = 32'h1111_1111;
     end else if (test_name == "link_tx_wrr_bound") begin
       // a class that returns after running alone, and one that starts beside saturated classes
@@ -1333,7 +1574,7 @@ module tb_link_tx_packer;
         ll_take_to_beat_max, ll_wait_max, max_hdr_gap);
     if (single_channel == 0 && test_name != "link_tx_wrr" && test_name != "link_tx_wrr_ratio" &&
         test_name != "link_tx_wrr_bound" && test_name != "link_tx_wrr_stall" &&
-        test_name != "link_tx_wrr_stall_fill") begin
+        test_name != "link_tx_wrr_stall_fill" && test_name.substr(0, 10) != "link_tx_wrr") begin
       if (control_flits == 0 || idle_flits == 0 || payload_flits == 0 || ll_flits == 0)
         fail("a flit type was never sent");
       if (ll_wait_max > 4 + 4) fail("an LL message waited more than one slot");
