@@ -597,7 +597,10 @@ the weighted split, and found the rows below. W6 concerns the design before the 
      - Open. A mask of the classes that took a fill quantum since the fill turn last passed the holder
        would let the turn pass search from the class after the old holder and skip them. It is not built
        (``known_issues.rst``).
-     - no test aims at it
+     - ``link_tx_wrr_bound_stall`` passes on seeds 1 and 2. Class 1 starts once the holder waits, and
+       the holder's credit returns 250 to 1,060 cycles later in ten rounds. The longest wait was 178
+       slots on seed 1 and 180 on seed 2, against 205. The ports do not show whether the turn went to
+       the old holder twice, so the case stays open. The SVA is not built.
    * - W2
      - A holder held by its credit to 70% of the words runs out of credit inside each flit. A fill turn is
        given only at the first bulk beat of a flit, so none is given, and the fill holder of an earlier
@@ -606,7 +609,10 @@ the weighted split, and found the rows below. W6 concerns the design before the 
      - medium
      - Open. Letting no class lead before the first fill turn of a turn, and giving fill turns at any
        bulk beat, are not built (``known_issues.rst``).
-     - no test
+     - ``link_tx_wrr_rate_fill`` passes on seeds 1 and 2. The peer frees the lines of class 0 at 575 per
+       1,000 cycles, which holds it to 0.700 to 0.702 of the words, at credit delays of 20 to 23 cycles.
+       Classes 1 and 2 get 0.199 to 0.200 and 0.099 to 0.100, each within 1% of its target. The assertion
+       on the fill leader is not built.
    * - W3
      - A fill holder with words queued but no credit at a flit start passes the fill turn and loses a
        positive deficit, although it is not idle. If its credit returns a flit later, up to one fill
@@ -615,21 +621,31 @@ the weighted split, and found the rows below. W6 concerns the design before the 
      - Not changed. A fill holder passes with nothing on offer and loses its deficit whether its queue is
        empty or its credit is out, which keeps every deficit at or below one quantum. The review could not
        show a share outside 0.9 to 1.1 from it.
-     - no test
+     - ``link_tx_wrr_fill_credit`` passes on seeds 1 and 2. Beside class 4 (weight 15) waiting for credit,
+       the peer frees the lines of class 5 (weight 4) at 340 per 1,000 cycles, so its credit runs out a
+       line at a time. On seed 1 it placed 270,259 of the 272,560 words its credit allowed in 20 stalls of
+       2,000 cycles, and class 6 (weight 2) took the rest within 0.9 to 1.1. The deficits are not visible
+       at the ports, and the packer testbench has no replay, so neither is checked.
    * - W4
      - The holder waits and no other class is on offer. A fill pass without a candidate could give a
        quantum to a class with nothing on offer, or leave ``fill_ran`` naming a class of an earlier turn.
      - medium
      - Already so in the RTL. A fill pass needs another class on offer, and ``fill_ran`` is set only by a
        fill pass and cleared by every turn pass. The assertion the review asks for is not built.
-     - no test stalls every class at once
+     - ``link_tx_wrr_stall_all`` passes on seeds 1 and 2. The holder waits, every other class loses its
+       credit until nothing is placed for 40 cycles, and the credits come back one class at a time, the
+       holder's last. The longest wait after a credit return was 42 slots against 43 for classes of
+       weight 2 beside one of weight 15, and 46 against 55 with eight classes. That a quantum goes only
+       to a class on offer is not visible at the ports and is not checked.
    * - W5
      - The assertion that no deficit exceeds 960 words cannot show a second quantum for a class of weight
        7 or less, such as the weights 4 and 2 of ``link_tx_wrr_stall_fill``.
      - low
      - Open. An assertion that a quantum of either pass is added only to a spent deficit, which does not
        depend on the weights, is not built. ``a_one_quantum`` (960 words) is the only check.
-     - ``a_one_quantum`` in the ``link_tx`` unit tests
+     - Not built as a test. The check is an assertion in the bookkeeping, and the deficits are not visible
+       at the ports, so no check there can tell a second quantum from a long turn. ``a_one_quantum`` (960
+       words) is the only check.
    * - W6
      - At x8 with an LL message in beat 0 and in the window, a 16-parity flit gives the holder 20 bulk
        words after up to three segment headers, not the 36 of the bound. With weight 15 on seven classes
@@ -638,4 +654,7 @@ the weighted split, and found the rows below. W6 concerns the design before the 
      - Open. The bound of ``interface.rst`` would need its turn term from the fewest words a flit of the
        current format gives its holder, or a separate figure at x8 with the window in use. That is a
        change of the specification (``known_issues.rst``).
-     - no test
+     - ``link_tx_wrr_bound_x8`` fails on seeds 1 and 2 with the same figures (``known_issues.rst``).
+       With seven classes of weight 15 and one of weight 1, a class of weight 15 waited 266 slots
+       against 180, and 231 when class 1 was the light one. The light class waited 107 and 108 slots
+       against 205.

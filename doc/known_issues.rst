@@ -39,6 +39,14 @@ Failing tests and missed targets
        drained, as the testbench scoreboard reports it. It fails the same way on commit 170c83e, before the
        window functions of ``kd_ll_join`` and the assertion ``a_final_within_four`` of ``kd_ll_port``.
        Seed 1, which CI runs, passes. The cause has not been looked into.
+   * - ``link_tx_wrr_bound_x8``
+     - At x8 with 16 parity and LL messages in beat 0 and in the window of every flit, seven classes of
+       weight 15 and one of weight 1 compete. A class of weight 15 waited 266 slots against the 180 of
+       ``interface.rst`` (2 + S), and 231 when class 1 was the light one. The light class waited 107 and
+       108 slots against 205. The turn term of the bound assumes 36 bulk words per flit for the holder,
+       and such a flit gives it about 20, so a turn of weight 15 spans about 46 slots (W6 in
+       ``design_review.rst``). Seeds 1 and 2 give the same figures. The bound or its turn term is for
+       the owner of the specification to decide.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 16 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
@@ -153,19 +161,17 @@ Weaknesses found by reasoning or probes
        can then wait for a second turn of the old holder, because that holder comes next after the last
        fill holder. With weight 15 on seven classes and 1 on the waiting one this gives about 210 to 225
        slots against the 205 of ``interface.rst`` (W1 in ``design_review.rst``). Before the fill turn the
-       fill rotation placed such a class within a few beats. Found by reasoning, no test aims at it.
+       fill rotation placed such a class within a few beats. Found by reasoning. ``link_tx_wrr_bound_stall``
+       aims at the case and measured at most 180 slots on seeds 1 and 2, but the ports do not show
+       whether the sequence of the reasoning occurred, so the weakness stays listed.
    * - Fill shares beside a holder held to part of each flit
      - A fill turn is given only at the first bulk beat of a flit. When the holder's credit runs out
        inside every flit, no fill turn is given in its turn. The fill holder of an earlier turn then leads
        the rest of each flit without a quantum, and the rest of the beats go to the equal fill rotation,
-       so the classes beside such a holder do not share by weight (W2 in ``design_review.rst``). Weights 4
-       and 2 beside a holder held to 70% of the words would not get 20% and 10%. Found by reasoning, no
-       test measures it.
-   * - WRR service bound at x8 with both LL positions
-     - The turn term of the bound of ``interface.rst`` assumes 36 bulk words per flit for the holder. At
-       x8 with an LL message in beat 0 and in the window, a 16-parity flit gives it 20, so the wait can
-       reach about 322 slots against 205 (W6 in ``design_review.rst``). Found by reasoning, no test
-       measures it.
+       so the classes beside such a holder do not share by weight (W2 in ``design_review.rst``). Found by
+       reasoning. ``link_tx_wrr_rate_fill`` measures this case and passes: with class 0 held to 0.700 of
+       the words by its credit, weights 4 and 2 get 0.199 and 0.100 on seed 1. The beats that the test
+       does not reach, and the fill leader assertion, remain open.
    * - Recovery gap
      - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
        which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
