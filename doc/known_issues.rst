@@ -44,9 +44,9 @@ Failing tests and missed targets
        weight 15 and one of weight 1 compete. A class of weight 15 waited 266 slots against the 180 of
        ``interface.rst`` (2 + S), and 231 when class 1 was the light one. The light class waited 107 and
        108 slots against 205. The turn term of the bound assumes 36 bulk words per flit for the holder,
-       and such a flit gives it about 20, so a turn of weight 15 spans about 46 slots (W6 in
-       ``design_review.rst``). Seeds 1 and 2 give the same figures. The bound or its turn term is for
-       the owner of the specification to decide.
+       and by the review's count such a flit gives it about 20, so a turn of weight 15 spans about 46
+       slots (W6 in ``design_review.rst``). Seeds 1 and 2 give the same figures. The bound or its turn
+       term is for the owner of the specification to decide.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 16 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
@@ -168,10 +168,11 @@ Weaknesses found by reasoning or probes
      - A fill turn is given only at the first bulk beat of a flit. When the holder's credit runs out
        inside every flit, no fill turn is given in its turn. The fill holder of an earlier turn then leads
        the rest of each flit without a quantum, and the rest of the beats go to the equal fill rotation,
-       so the classes beside such a holder do not share by weight (W2 in ``design_review.rst``). Found by
-       reasoning. ``link_tx_wrr_rate_fill`` measures this case and passes: with class 0 held to 0.700 of
-       the words by its credit, weights 4 and 2 get 0.199 and 0.100 on seed 1. The beats that the test
-       does not reach, and the fill leader assertion, remain open.
+       so by that reasoning the classes beside such a holder do not share by weight (W2 in
+       ``design_review.rst``). ``link_tx_wrr_rate_fill`` measures the case and passes: with class 0 held
+       to 0.700 of the words by a steady rate of freed lines, weights 4 and 2 get 0.199 and 0.100 on seed
+       1. The split that the reasoning predicts was not seen at the ports. The item stays, because the test
+       covers one pattern of credit returns only and the assertion on the fill leader is not built.
    * - Recovery gap
      - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
        which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
