@@ -20,25 +20,41 @@ module kd_ram_1p #(
 
   logic [COLS*TILE_W-1:0] wr_data_pad;
   logic [COLS*TILE_W-1:0] rd_data;
+  logic en_r;
+  logic we_r;
+  logic [AW-1:0] addr_r;
+  logic [WIDTH-1:0] wr_data_r;
 
-  assign wr_data_pad = {{(COLS * TILE_W - WIDTH) {1'b0}}, i_wr_data};
+  // PORT LAUNCH
+  // The port is launched on the falling edge, because a 50 ps hold time on every macro pin would otherwise
+  // take a chain of hold buffers per bit, and the macro still takes it on the next rising edge.
+  // Reads share the address with writes, so the whole port moves and a read address also gets half a period.
+  // en_r and we_r have no reset, since they follow i_en and i_we every cycle and i_en must be low in reset.
+  always_ff @(negedge i_clk) begin
+    en_r      <= i_en;
+    we_r      <= i_we;
+    addr_r    <= i_addr;
+    wr_data_r <= i_wr_data;
+  end
+
+  assign wr_data_pad = {{(COLS * TILE_W - WIDTH) {1'b0}}, wr_data_r};
 
   for (genvar c = 0; c < COLS; c++) begin : g_col
     if (DEPTH == 256) begin : g_256
       fakeram7_256x256 u_ram (
           .clk   (i_clk),
-          .ce_in (i_en),
-          .we_in (i_we),
-          .addr_in(i_addr),
+          .ce_in (en_r),
+          .we_in (we_r),
+          .addr_in(addr_r),
           .wd_in (wr_data_pad[c*TILE_W+:TILE_W]),
           .rd_out(rd_data[c*TILE_W+:TILE_W])
       );
     end else begin : g_64
       fakeram7_64x256 u_ram (
           .clk   (i_clk),
-          .ce_in (i_en),
-          .we_in (i_we),
-          .addr_in(i_addr),
+          .ce_in (en_r),
+          .we_in (we_r),
+          .addr_in(addr_r),
           .wd_in (wr_data_pad[c*TILE_W+:TILE_W]),
           .rd_out(rd_data[c*TILE_W+:TILE_W])
       );

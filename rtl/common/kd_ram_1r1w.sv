@@ -28,18 +28,31 @@ module kd_ram_1r1w #(
   logic [RSW-1:0] rd_row_r;
   logic [TAW-1:0] wr_tile_addr;
   logic [TAW-1:0] rd_tile_addr;
+  logic wr_en_r;
+  logic [AW-1:0] wr_addr_r;
+  logic [WIDTH-1:0] wr_data_r;
+
+  // WRITE LAUNCH
+  // The write port is launched on the falling edge, because a 50 ps hold time on every macro write pin would
+  // otherwise take a chain of hold buffers per bit, and the write still lands on the next rising edge.
+  // wr_en_r has no reset, since it follows i_wr_en every cycle and the users hold i_wr_en low in reset.
+  always_ff @(negedge i_clk) begin
+    wr_en_r   <= i_wr_en;
+    wr_addr_r <= i_wr_addr;
+    wr_data_r <= i_wr_data;
+  end
 
   // Arrays shallower than a tile use its low rows
-  assign wr_tile_addr = TAW'(i_wr_addr);
+  assign wr_tile_addr = TAW'(wr_addr_r);
   assign rd_tile_addr = TAW'(i_rd_addr);
 
-  assign wr_data_pad = {{(COLS * TILE_W - WIDTH) {1'b0}}, i_wr_data};
+  assign wr_data_pad  = {{(COLS * TILE_W - WIDTH) {1'b0}}, wr_data_r};
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     logic wr_sel;
     logic rd_sel;
     if (ROWS > 1) begin : g_dec
-      assign wr_sel = (i_wr_addr[AW-1:TAW] == RSW'(r));
+      assign wr_sel = (wr_addr_r[AW-1:TAW] == RSW'(r));
       assign rd_sel = (i_rd_addr[AW-1:TAW] == RSW'(r));
     end else begin : g_one
       assign wr_sel = 1'b1;
@@ -53,7 +66,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (i_wr_en & wr_sel),
+            .wen_in   (wr_en_r & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
@@ -65,7 +78,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (i_wr_en & wr_sel),
+            .wen_in   (wr_en_r & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
@@ -77,7 +90,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (i_wr_en & wr_sel),
+            .wen_in   (wr_en_r & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
