@@ -124,6 +124,35 @@ Constraints
 
 No path carries a false-path or multicycle exception.
 
+Under ``KD_ASAP7_MACROS`` the RAM wrappers launch the write enable, write address and write data of every
+register file from registers on the falling edge, and the macro takes them on the next rising edge, the same
+edge as before. The macros have a hold time of 50 ps on every input pin, and a write port launched on the
+rising edge needed a chain of hold buffers on each data bit (``kd_retry`` below). The falling edge gives
+those pins half a period of hold margin. The cost is that the paths into the wrapper's write port get half
+a period (1,041.5 ps) instead of a full one. STA times these half-cycle paths from the clock alone, so they
+need no exception. A one-port RAM has one address for reads and writes, so ``kd_ram_1p`` moves its whole
+port to the falling edge and its read address also gets half a period. No unit uses ``kd_ram_1p`` at
+present. The read port of ``kd_ram_1r1w`` stays on the rising edge. Its pins have the same hold time, but
+they take only the read address and enable, a few nets that hold repair can delay once for all tiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - worst setup slack into a falling-edge register (ps)
+     - path (levels)
+   * - ``kd_retry``
+     - +349.0
+     - ``i_st_idx[0]`` to ``u_buffer/wr_addr_r[0]`` (0)
+   * - ``kd_rs_flitbuf``
+     - +276.3
+     - ``i_rst_n`` to ``u_beat_ram/wr_en_r`` (2)
+
+Both figures are from ``make synth UNIT=<module>`` on commit 9b41ef4, at the slow corner before placement.
+In ``kd_retry`` the write data and address come from ports with the input delay of 624.9 ps. In
+``kd_rs_flitbuf`` the reset gates the write enable, and the reset net is not buffered before placement, so
+its figure can shrink in a layout.
+
 Gate-level check
 ----------------
 
@@ -829,6 +858,10 @@ Gate-level results
      - synthesis step of ``make pnr UNIT=kd_tx_fec``
      - ``o_beat_valid``
      - known; the three qualified data outputs hold X
+   * - ``kd_retry``
+     - ``make synth UNIT=kd_retry`` on commit 9b41ef4
+     - the 8 event, sequence, hold and replay valid outputs
+     - known in all 528 samples; ``o_rp_data``, ``o_rp_end`` and ``o_rp_ll`` hold X
    * - ``kd_adapter``
      - ``make synth UNIT=kd_adapter`` on commit 1d72e96
      - the 21 valid, ready, response, interrupt and link outputs and ``o_phy_tx_data``
@@ -836,7 +869,8 @@ Gate-level results
 
 Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
 was passed with ``KD_NETLIST``. The outputs that the check treats as data are listed with a reason each in
-``syn/gatesim_data.txt``. Every one of them is qualified by a valid output that was checked.
+``syn/gatesim_data.txt``. Every one of them is qualified by a valid output that was checked, apart from
+``o_rp_data`` of ``kd_retry``, which answers a read that the packer requests with ``i_rp_rd_en``.
 
 The reset check of the whole design needs more than 9.5 GB of virtual memory in Icarus. It ran out of
 memory under limits of 5 and 9.5 GB and passed under 14 GB on the netlist of commit 682daad. On the netlist
@@ -1103,9 +1137,9 @@ macro library gives a hold time of 50 ps, and the port has a minimum delay of 20
 synthesis 1,159 endpoints, led by the write data pins, missed hold by up to 121.2 ps. Hold repair inserted 1,587 buffers, brought
 the worst to -91.9 ps and stopped at the repair's limit of buffers (``RSZ-0060``), so the layout ended in
 clock tree synthesis. No setting of ``config.mk`` removes this without weakening the port constraint. The
-same write data comes from a register of the packer in the whole design, where it will need the same hold
-delay on 1,024 bits. A register on the write data inside ``kd_retry`` would give the register files a
-registered input at the cost of a cycle on every store, and is not built. This is one attempt.
+same write data comes from a register of the packer in the whole design, where it would have needed the
+same hold delay. The wrappers now launch the write port from falling-edge registers (Constraints), which
+keeps the store at one cycle. The row above is from the RTL before that change.
 
 ``kd_ll_port`` has 2,241 pins on 1,151 um2 of cells, and at 40% utilization its pins do not fit the die
 edge. At 20% the detailed router started with 1,947 violations after its first iteration and 227 after the
