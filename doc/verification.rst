@@ -730,6 +730,14 @@ Results
      - ``e2e_basic``, ``mode_walk.req``
      - 1, 5
      - pass, longest switch gap 48 cycles
+   * - ``kd_rs_flitbuf`` (12,880, falling-edge write launch) in ``kd_rs_dec``
+     - ``rs_dec_directed``, ``rs_dec_rand``, ``rs_dec_reset``
+     - 1
+     - pass
+   * - ``kd_rs_flitbuf`` in ``kd_rs_dec``
+     - ``rs_dec_switch``
+     - 1
+     - fail, the same five late CRC terms as the RTL, a listed known failure
 
 Continuous integration
 ----------------------
