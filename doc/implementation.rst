@@ -147,6 +147,35 @@ Constraints
 
 No path carries a false-path or multicycle exception.
 
+Under ``KD_ASAP7_MACROS`` the RAM wrappers launch the write enable, write address and write data of every
+register file from registers on the falling edge, and the macro takes them on the next rising edge, the same
+edge as before. The macros have a hold time of 50 ps on every input pin, and a write port launched on the
+rising edge needed a chain of hold buffers on each data bit (``kd_retry`` below). The falling edge gives
+those pins half a period of hold margin. The cost is that the paths into the wrapper's write port get half
+a period (1,041.5 ps) instead of a full one. STA times these half-cycle paths from the clock alone, so they
+need no exception. A one-port RAM has one address for reads and writes, so ``kd_ram_1p`` moves its whole
+port to the falling edge and its read address also gets half a period. No unit uses ``kd_ram_1p`` at
+present. The read port of ``kd_ram_1r1w`` stays on the rising edge. Its pins have the same hold time, but
+they take only the read address and enable, a few nets that hold repair can delay once for all tiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - worst setup slack into a falling-edge register (ps)
+     - path (levels)
+   * - ``kd_retry``
+     - +349.0
+     - ``i_st_idx[0]`` to ``u_buffer/wr_addr_r[0]`` (0)
+   * - ``kd_rs_flitbuf``
+     - +276.3
+     - ``i_rst_n`` to ``u_beat_ram/wr_en_r`` (2)
+
+Both figures are from ``make synth UNIT=<module>`` on commit 9b41ef4, at the slow corner before placement.
+In ``kd_retry`` the write data and address come from ports with the input delay of 624.9 ps. In
+``kd_rs_flitbuf`` the reset gates the write enable, and the reset net is not buffered before placement, so
+its figure can shrink in a layout.
+
 Gate-level check
 ----------------
 
@@ -928,6 +957,10 @@ Gate-level results
      - synthesis step of ``make pnr UNIT=kd_tx_fec``
      - ``o_beat_valid``
      - known; the three qualified data outputs hold X
+   * - ``kd_retry``
+     - ``make synth UNIT=kd_retry`` on commit 9b41ef4
+     - the 8 event, sequence, hold and replay valid outputs
+     - known in all 528 samples; ``o_rp_data``, ``o_rp_end`` and ``o_rp_ll`` hold X
    * - ``kd_adapter``
      - ``make synth UNIT=kd_adapter`` on commit 170c83e
      - the 22 valid, ready, response, interrupt and link outputs and ``o_phy_tx_data``
@@ -935,7 +968,8 @@ Gate-level results
 
 Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
 was passed with ``KD_NETLIST``. The outputs that the check treats as data are listed with a reason each in
-``syn/gatesim_data.txt``. Every one of them is qualified by a valid output that was checked.
+``syn/gatesim_data.txt``. Every one of them is qualified by a valid output that was checked, apart from
+``o_rp_data`` of ``kd_retry``, which answers a read that the packer requests with ``i_rp_rd_en``.
 
 The reset check of the whole design needs more than 9.5 GB of virtual memory in Icarus. It ran out of
 memory under limits of 5 and 9.5 GB and passed under 14 GB on the netlist of commit 682daad. On the netlist
@@ -1141,8 +1175,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_tx``
      - 4,575 (16 register files)
      - 1,139
-     - fail on commit 1d72e96 and, with registered
-       stores, on 95c856e, hold repair (below)
+     - fail on commit 1d72e96 and on a version with
+       registered stores, hold repair (below)
    * - ``kd_pack_plan``
      - ``kd_link_tx``
      - 53,387
@@ -1366,7 +1400,7 @@ with other jobs.
      - not reached
      - fail: hold repair in clock tree synthesis
        stopped at its buffer limit
-     - 95c856e
+     - registered stores, not kept
    * - ``kd_stream``
      - 16,180 after synthesis, 21,559 after repair (1,170 hold buffers)
      - 2,449, 24%
@@ -1396,11 +1430,10 @@ synthesis 1,159 endpoints, led by the write data pins, missed hold by up to 121.
 the worst to -91.9 ps and stopped at the repair's limit of buffers (``RSZ-0060``), so the layout ended in
 clock tree synthesis. No setting of ``config.mk`` removes this without weakening the port constraint. The
 same write data comes from a register of the packer in the whole design, where it will need the same hold
-delay on 1,024 bits. A register on the write data inside ``kd_retry`` would give the register files a
-registered input at the cost of a cycle on every store.
+delay on 1,024 bits.
 
-Commit 95c856e builds that register: the register files take their write enable, address and data from
-flops one cycle after the store port. The second layout, on that commit, failed in the same step. After
+A second layout ran on a version of ``kd_retry`` whose register files took their write enable, address and
+data from flops one cycle after the store port. It failed in the same step. After
 clock tree synthesis 1,972 endpoints missed hold, the worst by 66.0 ps at the write data of a register file
 (``wdata_in``). Repair inserted 2,382 buffers and stopped at its limit (``RSZ-0060``), and the worst
 endpoint stayed at -45.4 ps from its 200th iteration on. The register files have a hold time of 50 ps in
@@ -1408,6 +1441,9 @@ both corners, because their library has one corner. A flop that drives their wri
 hold, and the 1,024 write data pins of the 16 register files need more buffers than the repair limit of
 the unit allows. ``kd_rs_flitbuf``, ``kd_tx_msgq`` and ``kd_rx_msgbuf`` write 512 or 520 bits into register
 files from a port or a flop through little logic and can meet the same limit.
+That version was not kept. The wrappers now launch the write port from falling-edge registers
+(Constraints), which keeps the store at one cycle and gives the write pins of the register files
+half a period of hold margin. Both layouts of ``kd_retry`` above are from the RTL before that change.
 
 ``kd_ll_port`` has 2,241 pins on 1,151 um2 of cells, and at 40% utilization its pins do not fit the die
 edge. At 20% the detailed router started with 1,947 violations after its first iteration and 227 after the
@@ -1456,7 +1492,7 @@ register files) have the same settings from their first run.
 
 The second attempt at ``kd_rs_flitbuf`` passed clock tree synthesis with its clock buffers placed and
 failed in its hold repair. ``kd_rs_flitbuf`` writes ``i_wr_beat`` straight into the write data of its beat
-macros, as ``kd_retry`` did before commit 95c856e. 1,117 endpoints, all at the write data of the register
+macros, as ``kd_retry`` does. 1,117 endpoints, all at the write data of the register
 files, started at up to -53.3 ps. Repair inserted 3,540 buffers, its limit of 20% of the instances, and
 stopped at -18.0 ps (``RSZ-0060``). The worst slack rose steadily over the repair, so the third attempt
 allows 60% of the instances as hold buffers. The limit is an option of the repair command that the flow

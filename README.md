@@ -190,7 +190,8 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | `kd_stream` | +339.5 / +567.4 ps | +30.3 / +15.9 ps | cf8b963 (RTL of 1d72e96) |
 
 `kd_retry` fails hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers,
-and -45.4 ps after 2,382 with registered stores on commit 95c856e).
+and -45.4 ps after 2,382 on a version with registered stores, which was not kept). Its register file
+wrappers now launch the write port on the falling edge, and it has not been laid out again since.
 The first attempts at `kd_rs_flitbuf` (clock buffers between its register files could not be placed) and
 `kd_deskew` (hold repair reached its buffer limit) failed in clock tree synthesis. The second attempt at
 `kd_rs_flitbuf` stopped at the hold buffer limit (-18.0 ps at the write data of its register files). Its
