@@ -197,7 +197,7 @@ Slow corner, ideal clock, before placement. Slack is the worst setup slack, and 
 its logic depth. Macros are counted as cells. Every figure is from ``make synth UNIT=<module>``. The
 per-instance slack of ``kd_rs_dec`` was taken again with ``FROM=kd_rs_dec`` on the netlist of that run,
 because the instance breakdown was added to the report after it. The ``kd_adapter`` row is from a run on
-the RTL of commit 170c83e, with the LL window at x8. The ``kd_link_tx`` row is from commit 5816c03, which
+the RTL of commit 170c83e, with the LL window at x8. The ``kd_link_tx`` row is from commit ef98b89, which has the fill turn of the WRR and
 adds the separate take enable of the class queues, and the ``kd_link_rx`` row from commit 7e733b2, which
 reads the joiner's slot tables a cycle ahead (below). On a shared machine ``kd_link_tx`` took 16 minutes
 and ``kd_link_rx`` 34 minutes of wall time with ``NUM_CORES=2``, with at most 1.0 and 1.6 GB resident, and
@@ -218,8 +218,8 @@ one process (``/usr/bin/time -v``).
      - +447.6
      - ``g_fast[0].u_fast/c_log_y2_r[0]`` to ``o_status[315]`` (32)
    * - ``kd_link_tx``
-     - 226,320 (16 ``fakeregfile_128x64``, 128 ``fakeregfile_32x46``)
-     - 40,433.3
+     - 228,811 (16 ``fakeregfile_128x64``, 128 ``fakeregfile_32x46``)
+     - 40,724.9
      - +262.5
      - ``g_class[7].u_msgq/msg_tail_r[1]`` to ``u_packer/u_plan/u_offer/o_offer[376]`` (34)
    * - ``kd_link_rx``

@@ -71,8 +71,8 @@ Failing tests and missed targets
        on commit 170c83e. The whole design has not been synthesized again, so the miss stays listed until
        ``make synth UNIT=kd_adapter`` has been run on the fix. No timing exception is taken.
    * - Hold before placement in ``kd_link_tx``
-     - ``make synth UNIT=kd_link_tx`` on commit 5816c03 meets setup with +262.5 ps (226,320 cells with 144
-       register files, 40,433.3 um2). Its timing before placement shows -17.4 ps of hold slack on a
+     - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
+       register files, 40,724.9 um2). Its timing before placement shows -17.4 ps of hold slack on a
        register of ``kd_credit_report`` fed straight from an input port, which the hold repair of a
        layout must cover.
    * - Layout

@@ -137,7 +137,8 @@ and were not repeated; `kd_ll_port` was repeated for its slack only. `kd_link_tx
 synthesized alone once missed by 55.3 ps on paths from its `i_abort` input; the abort now enters the slot
 decision a cycle late. On commit 170c83e, with the LL window at x8, it missed by 24.3 ps on paths from
 its `i_ll_valid` input into three class queues. The queues now get the take count ahead of a separate
-take enable, and on commit 5816c03 the unit meets timing with +262.5 ps. `kd_link_rx` on commit 170c83e
+take enable, and on commit 5816c03 the unit meets timing with +262.5 ps, and with +262.5 ps again on
+commit ef98b89, which adds the fill turn of the WRR (228,811 cells). `kd_link_rx` on commit 170c83e
 meets timing with +5.2 ps, and with +135.8 ps on commit 7e733b2, where the LL joiner reads its slot
 tables a cycle ahead. `kd_lane` was not repeated after the
 change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole design was synthesized on
@@ -158,7 +159,7 @@ loss lies in the mapping of the fast path itself, whose RTL did not change.
 | `kd_tx_msgq` (one class queue) | 67,116 | 15,613 and 16 `fakeregfile_32x46` | +353 ps |
 | `kd_crc_fix` | 44,566 | 26,029 | +477 ps |
 | `kd_axi_bridge` | 145,263 | 79,652 | +346 ps |
-| `kd_link_tx` | 216,193 (-24.3 ps, `i_ll_valid` paths, commit 170c83e) | 226,320 and 144 register files (commit 5816c03) | +262.5 ps |
+| `kd_link_tx` | 216,193 (-24.3 ps, `i_ll_valid` paths, commit 170c83e) | 228,811 and 144 register files (commit ef98b89, with the fill turn) | +262.5 ps |
 | `kd_flit_packer` | 94,379 (-498 ps) | 83,893 (commit c47cf76, with the word rotation and the WRR turn) | +274.8 ps |
 | `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 31,801 and 9 register files (output stage in the RAM read register) | +335.0 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
