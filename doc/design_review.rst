@@ -636,7 +636,8 @@ the weighted split, and found the rows below. W6 concerns the design before the 
      - ``link_tx_wrr_stall_all`` passes on seeds 1 and 2. The holder waits, every other class loses its
        credit until nothing is placed for 40 cycles, and the credits come back one class at a time, the
        holder's last. The longest wait after a credit return was 42 slots against 43 for classes of
-       weight 2 beside one of weight 15, and 46 against 55 with eight classes. That a quantum goes only
+       weight 2 beside one of weight 15, and 46 against 55 with eight classes (44 on seed 1 since the class
+       queues take words only with the take enable). That a quantum goes only
        to a class on offer is not visible at the ports and is not checked.
    * - W5
      - The assertion that no deficit exceeds 960 words cannot show a second quantum for a class of weight

@@ -1226,7 +1226,7 @@ module tb_link_tx_packer;
       while (n < 10000 && quiet_cycles < 40) begin
         @(posedge clk);
         n++;
-        quiet_cycles = (take == '0) ? quiet_cycles + 1 : 0;
+        quiet_cycles = (!take_en || (take == '0)) ? quiet_cycles + 1 : 0;
       end
       if (quiet_cycles < 40) fail("classes still placed words with their credit stopped");
       wait_clear();
