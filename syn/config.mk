@@ -116,6 +116,13 @@ ifneq ($(filter $(DESIGN_NAME),kd_deskew),)
 export HOLD_SLACK_MARGIN  = 10
 endif
 
+# The read address of the kd_retry register files comes from its ports into a 50 ps hold time. With a
+# margin of 20 ps, repair left one such pin at -0.8 ps at the fast corner after extraction, so repair
+# aims at 40 ps here.
+ifneq ($(filter $(DESIGN_NAME),kd_retry),)
+export HOLD_SLACK_MARGIN  = 40
+endif
+
 # Constant tables (the CRC correction term, 256 x 32, and the decoder's GF tables) are read-only and map to
 # logic. Every RAM sits behind kd_ram_1r1w or kd_ram_1p, so raising the inferred-memory limit for them admits
 # no RAM that should be a macro.
