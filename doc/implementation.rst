@@ -1144,13 +1144,13 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_lane``
      - 18,956
      - 1,187
-     - not run
+     - not finished on commit 170c83e (stopped in detailed
+       routing)
    * - ``kd_deskew``
      - ``kd_lane``
      - 14,319
      - 1,194
-     - fail on commit 170c83e, hold repair (below), and
-       second attempt on f684096 not finished
+     - pass on commit f684096 (second attempt, RTL of 170c83e)
    * - ``kd_lane_err``
      - ``kd_lane``
      - 5,889
@@ -1176,7 +1176,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - 4,575 (16 register files)
      - 1,139
      - fail on commit 1d72e96 and on a version with
-       registered stores, hold repair (below)
+       registered stores, hold repair; fail by 0.8 ps of hold
+       at the fast corner on 9bbe7ca (below)
    * - ``kd_pack_plan``
      - ``kd_link_tx``
      - 53,387
@@ -1217,8 +1218,9 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_rx``
      - 20,143 with its FIFO
      - 1,812
-     - not finished on commit 170c83e (global routing),
-       misses setup after clock tree synthesis (below)
+     - missed setup after clock tree synthesis on commit
+       170c83e, and its detailed routing was ended by the kernel
+       for lack of memory (below); not run on the early slot
    * - ``kd_crc_rx``
      - ``kd_link_rx``
      - 10,557 in ``kd_crc32_beat``
@@ -1233,7 +1235,7 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_rs_dec``
      - 17,718
      - 774
-     - not run
+     - pass on commit 170c83e
    * - ``kd_rs_fast``
      - ``kd_rs_dec``, one for both
      - 18,340
@@ -1336,6 +1338,22 @@ with other jobs.
      - 0
      - pass
      - 170c83e
+   * - ``kd_deskew``
+     - 14,356 after synthesis, 17,708 after global routing (1,321 hold buffers)
+     - 2,860, 45%
+     - +651.3 / +1,211.7
+     - +13.9 / +6.9
+     - 0
+     - pass (second attempt, hold repair aims at 10 ps)
+     - f684096
+   * - ``kd_rs_syndrome``
+     - 17,906 after synthesis (2 hold buffers)
+     - 2,930, 41%
+     - +728.7 / +1,082.5
+     - +41.5 / +17.6
+     - 0
+     - pass
+     - 170c83e
    * - ``kd_ll_port``
      - 6,925 after synthesis, 11,394 after repair (1,793 hold buffers, 821 tap cells)
      - 1,435, 26%
@@ -1401,6 +1419,14 @@ with other jobs.
      - fail: hold repair in clock tree synthesis
        stopped at its buffer limit
      - registered stores, not kept
+   * - ``kd_retry``
+     - 5,101 after synthesis (16 macros, 56 hold buffers)
+     - 5,441, 42%
+     - +347.1 / +345.2
+     - +41.5 / -0.8
+     - 0
+     - fail: hold at the fast corner after extraction
+     - 9bbe7ca
    * - ``kd_stream``
      - 16,180 after synthesis, 21,559 after repair (1,170 hold buffers)
      - 2,449, 24%
@@ -1444,6 +1470,13 @@ files from a port or a flop through little logic and can meet the same limit.
 That version was not kept. The wrappers now launch the write port from falling-edge registers
 (Constraints), which keeps the store at one cycle and gives the write pins of the register files
 half a period of hold margin. Both layouts of ``kd_retry`` above are from the RTL before that change.
+
+The third layout, on commit 9bbe7ca with the falling-edge write port, passed clock tree synthesis with 43
+endpoints under the hold margin and 56 hold buffers in all, routed with no DRC violation and met setup at
+both corners. It failed the sign-off check by 0.8 ps of hold at the fast corner, from the port
+``i_rp_rd_seq[4]`` to a read address pin of a register file, which has the same 50 ps hold time as the
+write pins. Repair aimed at 20 ps on estimated parasitics, so a fourth attempt lets it aim at 40 ps for this
+unit (``config.mk``).
 
 ``kd_ll_port`` has 2,241 pins on 1,151 um2 of cells, and at 40% utilization its pins do not fit the die
 edge. At 20% the detailed router started with 1,947 violations after its first iteration and 227 after the
@@ -1518,6 +1551,10 @@ layout on commit 170c83e had -632.7 ps of setup slack after placement and -565.0
 tree synthesis, both estimated, with 54 endpoints still failing. The run goes on to routing, but the
 sign-off check cannot pass with a miss of this size. In the whole design the path runs from the fix
 registers of ``kd_crc_fix`` to the verdict registers of ``kd_ll_port`` and is timed only in the
-whole-design synthesis. The fix is in the RTL: a register on the second verdict inside ``kd_ll_join``, at
-one cycle of LL verdict latency, or on the fix inputs. Neither is built.
+whole-design synthesis. The joiner now reads its slot tables a cycle ahead, from the early slot of
+``kd_crc_fix`` (``architecture.rst``), so ``i_fix_slot`` no longer selects the tables in the cycle of the
+verdict, and only the compare with ``i_fix_delta`` and the reason select remain between the ports. No
+layout has run on that RTL. The detailed routing of the run on commit 170c83e was ended by the kernel for
+lack of memory (1,958 violations at 40% of its first iteration, 6.7 GB), while two CI runs and three other
+layouts shared the machine.
 

@@ -76,30 +76,31 @@ Failing tests and missed targets
        register of ``kd_credit_report`` fed straight from an input port, which the hold repair of a
        layout must cover.
    * - Layout
-     - ``make pnr`` passes for ``kd_regs``, ``kd_rx_order`` and ``kd_crc_rx`` (commit 170c83e), ``kd_ll_port`` (commit 376249f),
-       ``kd_credit_report``, ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream`` (second
-       attempt, commit cf8b963, the RTL of 1d72e96). The LL window at x8 changed ``kd_ll_port`` after its
-       run, and it has not passed again on the current RTL. ``kd_retry`` fails hold repair in clock tree
-       synthesis: its write data runs from the port into the 50 ps hold time of its register files, and
-       repair stopped at its buffer limit at -91.9 ps. On a version with registered stores, which was not kept, it
-       stopped at its limit again, at -45.4 ps on the write data, so a flop in front of the register files
-       is not enough, and ``kd_rs_flitbuf``, ``kd_tx_msgq`` and ``kd_rx_msgbuf`` can meet the same limit. The
-       register file wrappers now launch their write port on the falling edge, which gives the write pins
-       half a period of hold margin, and no layout has run on that RTL yet. ``kd_tx_fec`` is a miss with the default
+     - ``make pnr`` passes for ``kd_regs``, ``kd_rx_order``, ``kd_crc_rx`` and ``kd_rs_syndrome`` (commit
+       170c83e), ``kd_deskew`` (second attempt, commit f684096, RTL of 170c83e), ``kd_ll_port`` (commit
+       376249f), ``kd_credit_report``, ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream``
+       (second attempt, commit cf8b963, the RTL of 1d72e96). The LL window at x8 changed ``kd_ll_port``
+       after its run, and it has not passed again on the current RTL. ``kd_retry`` failed hold repair in
+       clock tree synthesis twice: its write data ran from the port into the 50 ps hold time of its
+       register files (-91.9 ps at the buffer limit), and a version with registered stores, which was not
+       kept, stopped at -45.4 ps. With the falling-edge write port of the register file wrappers (commit
+       9bbe7ca) it routed with no DRC violation and missed the sign-off check by 0.8 ps of hold at the fast
+       corner, on a read address pin fed from the port ``i_rp_rd_seq``. A fourth attempt with a hold margin
+       of 40 ps is set up in ``config.mk`` and has not run. ``kd_tx_fec`` is a miss with the default
        settings, with +14.0 ps of estimated setup slack after global routing as its best figure. Its
        second attempt, with the settings and reasons in ``config.mk``, still had 2,887 violations at 80%
        of the first detailed routing iteration at 16.5 GB and was stopped, so it is a miss after two
-       attempts. The first attempts at ``kd_rs_flitbuf`` and ``kd_deskew`` failed in clock tree synthesis
-       (clock buffers between register files that detailed placement could not place, and hold repair at
-       its buffer limit). The second attempt at ``kd_rs_flitbuf`` stopped at the hold buffer limit with
-       -18.0 ps at the write data of its register files, and its third attempt, with a higher limit, and
-       the second attempt at ``kd_deskew`` have not finished. ``kd_ll_join`` misses setup by 565.0 ps after
-       clock tree synthesis (estimated) on a path from its fix inputs through the CRC compare to its second
-       verdict outputs, which under the unit constraints gets 783.2 ps. The fix is in the RTL (a register
-       on the second verdict, at one cycle of LL verdict latency, or on the fix inputs) and is not built. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
-       size of a unit and have not been laid out. The other sub-modules of ``kd_lane``, ``kd_axi_bridge``,
-       ``kd_link_tx``, ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst``
-       lists them with their state).
+       attempts. The second attempt at ``kd_rs_flitbuf`` stopped at the hold buffer limit with -18.0 ps at
+       the write data of its register files, before the falling-edge write port. ``kd_ll_join`` on commit
+       170c83e missed setup by 565.0 ps after clock tree synthesis (estimated) on a path from its fix
+       inputs through the slot tables and the CRC compare to its second verdict outputs, and its detailed
+       routing was ended by the kernel for lack of memory. The joiner now reads its slot tables a cycle
+       ahead, so only the compare and the reason select remain on that path, and it has not been laid out
+       since. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
+       size of a unit and have not been laid out. ``kd_lane_rx`` and ``kd_lane_tx`` were in detailed
+       routing when they were stopped. The other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``,
+       ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists them with their
+       state).
    * - Formal and model run times
      - The ``ll_join`` proof is bounded at 13 steps; 16 steps did not finish within its 30-minute limit.
        With the refusal of flits of the previous link its bounded task took 905 seconds at a load average

@@ -184,20 +184,25 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | `kd_regs` | +673.2 / +730.1 ps | +33.1 / +17.1 ps | 170c83e |
 | `kd_rx_order` | +96.6 / +449.3 ps | +35.6 / +18.4 ps | 170c83e |
 | `kd_crc_rx` | +403.7 / +923.6 ps | +26.3 / +13.8 ps | 170c83e |
+| `kd_rs_syndrome` | +728.7 / +1,082.5 ps | +41.5 / +17.6 ps | 170c83e |
+| `kd_deskew` | +651.3 / +1,211.7 ps | +13.9 / +6.9 ps | f684096 (second attempt, RTL of 170c83e) |
 | `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (`kd_ll_port` and `kd_fifo` of 1d72e96) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
 | `kd_train` | +377.7 / +627.2 ps | +29.7 / +15.9 ps | 1d72e96 |
 | `kd_stream` | +339.5 / +567.4 ps | +30.3 / +15.9 ps | cf8b963 (RTL of 1d72e96) |
 
-`kd_retry` fails hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers,
-and -45.4 ps after 2,382 on a version with registered stores, which was not kept). Its register file
-wrappers now launch the write port on the falling edge, and it has not been laid out again since.
-The first attempts at `kd_rs_flitbuf` (clock buffers between its register files could not be placed) and
-`kd_deskew` (hold repair reached its buffer limit) failed in clock tree synthesis. The second attempt at
-`kd_rs_flitbuf` stopped at the hold buffer limit (-18.0 ps at the write data of its register files). Its
-third attempt and the second attempt at `kd_deskew`, with the settings in `syn/config.mk`, have not
-finished.
+`kd_retry` failed hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers,
+and -45.4 ps after 2,382 on a version with registered stores, which was not kept). With the falling-edge
+write port of its register file wrappers (commit 9bbe7ca) it routed with no DRC violation and missed only
+by 0.8 ps of hold at the fast corner, on a register file read address fed from a port; a fourth attempt
+with a larger hold margin is set up in `syn/config.mk` and has not run. The first attempts at
+`kd_rs_flitbuf` (clock buffers between its register files could not be placed) and `kd_deskew` (hold
+repair reached its buffer limit) failed in clock tree synthesis, and `kd_deskew` passed in its second
+attempt. The second attempt at `kd_rs_flitbuf` stopped at the hold buffer limit (-18.0 ps at the write
+data of its register files) and has not run with the falling-edge write port. The layout of `kd_ll_join`
+on commit 170c83e missed setup after clock tree synthesis and was ended by the kernel for lack of memory in
+detailed routing; the joiner now reads its slot tables a cycle ahead and has not been laid out since.
 `kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
 routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
 with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) and the whole
