@@ -1175,9 +1175,8 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - ``kd_link_tx``
      - 4,575 (16 register files)
      - 1,139
-     - fail on commit 1d72e96 and on a version with
-       registered stores, hold repair; fail by 0.8 ps of hold
-       at the fast corner on 9bbe7ca (below)
+     - pass on commit c7d15cd (fourth attempt, hold repair
+       aims at 40 ps); the earlier three failed hold (below)
    * - ``kd_pack_plan``
      - ``kd_link_tx``
      - 53,387
@@ -1427,6 +1426,14 @@ with other jobs.
      - 0
      - fail: hold at the fast corner after extraction
      - 9bbe7ca
+   * - ``kd_retry``
+     - 5,101 after synthesis (16 macros, 568 hold buffers)
+     - 5,478, 42%
+     - +347.1 / +345.2
+     - +57.9 / +7.8
+     - 0
+     - pass (fourth attempt, hold repair aims at 40 ps)
+     - c7d15cd
    * - ``kd_stream``
      - 16,180 after synthesis, 21,559 after repair (1,170 hold buffers)
      - 2,449, 24%
@@ -1475,8 +1482,9 @@ The third layout, on commit 9bbe7ca with the falling-edge write port, passed clo
 endpoints under the hold margin and 56 hold buffers in all, routed with no DRC violation and met setup at
 both corners. It failed the sign-off check by 0.8 ps of hold at the fast corner, from the port
 ``i_rp_rd_seq[4]`` to a read address pin of a register file, which has the same 50 ps hold time as the
-write pins. Repair aimed at 20 ps on estimated parasitics, so a fourth attempt lets it aim at 40 ps for this
-unit (``config.mk``).
+write pins. Repair aimed at 20 ps on estimated parasitics, so the fourth attempt, on commit c7d15cd, lets it aim at
+40 ps for this unit (``config.mk``). It inserted 568 hold buffers and passed, with +7.8 ps of hold at the
+fast corner after extraction.
 
 ``kd_ll_port`` has 2,241 pins on 1,151 um2 of cells, and at 40% utilization its pins do not fit the die
 edge. At 20% the detailed router started with 1,947 violations after its first iteration and 227 after the

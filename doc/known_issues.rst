@@ -77,7 +77,7 @@ Failing tests and missed targets
        layout must cover.
    * - Layout
      - ``make pnr`` passes for ``kd_regs``, ``kd_rx_order``, ``kd_crc_rx`` and ``kd_rs_syndrome`` (commit
-       170c83e), ``kd_deskew`` (second attempt, commit f684096, RTL of 170c83e), ``kd_ll_port`` (commit
+       170c83e), ``kd_retry`` (fourth attempt, commit c7d15cd), ``kd_deskew`` (second attempt, commit f684096, RTL of 170c83e), ``kd_ll_port`` (commit
        376249f), ``kd_credit_report``, ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream``
        (second attempt, commit cf8b963, the RTL of 1d72e96). The LL window at x8 changed ``kd_ll_port``
        after its run, and it has not passed again on the current RTL. ``kd_retry`` failed hold repair in
@@ -85,8 +85,8 @@ Failing tests and missed targets
        register files (-91.9 ps at the buffer limit), and a version with registered stores, which was not
        kept, stopped at -45.4 ps. With the falling-edge write port of the register file wrappers (commit
        9bbe7ca) it routed with no DRC violation and missed the sign-off check by 0.8 ps of hold at the fast
-       corner, on a read address pin fed from the port ``i_rp_rd_seq``. A fourth attempt with a hold margin
-       of 40 ps is set up in ``config.mk`` and has not run. ``kd_tx_fec`` is a miss with the default
+       corner, on a read address pin fed from the port ``i_rp_rd_seq``. The fourth attempt, with hold
+       repair aiming at 40 ps (commit c7d15cd), passes. ``kd_tx_fec`` is a miss with the default
        settings, with +14.0 ps of estimated setup slack after global routing as its best figure. Its
        second attempt, with the settings and reasons in ``config.mk``, still had 2,887 violations at 80%
        of the first detailed routing iteration at 16.5 GB and was stopped, so it is a miss after two

@@ -186,6 +186,7 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | `kd_crc_rx` | +403.7 / +923.6 ps | +26.3 / +13.8 ps | 170c83e |
 | `kd_rs_syndrome` | +728.7 / +1,082.5 ps | +41.5 / +17.6 ps | 170c83e |
 | `kd_deskew` | +651.3 / +1,211.7 ps | +13.9 / +6.9 ps | f684096 (second attempt, RTL of 170c83e) |
+| `kd_retry` | +347.1 / +345.2 ps | +57.9 / +7.8 ps | c7d15cd (fourth attempt, falling-edge register file write port) |
 | `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (`kd_ll_port` and `kd_fifo` of 1d72e96) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
@@ -195,8 +196,8 @@ These passed, with every net routed, no router DRC violation and no negative sla
 `kd_retry` failed hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers,
 and -45.4 ps after 2,382 on a version with registered stores, which was not kept). With the falling-edge
 write port of its register file wrappers (commit 9bbe7ca) it routed with no DRC violation and missed only
-by 0.8 ps of hold at the fast corner, on a register file read address fed from a port; a fourth attempt
-with a larger hold margin is set up in `syn/config.mk` and has not run. The first attempts at
+by 0.8 ps of hold at the fast corner, on a register file read address fed from a port. The fourth attempt,
+with hold repair aiming at 40 ps for this unit (`syn/config.mk`), passes. The first attempts at
 `kd_rs_flitbuf` (clock buffers between its register files could not be placed) and `kd_deskew` (hold
 repair reached its buffer limit) failed in clock tree synthesis, and `kd_deskew` passed in its second
 attempt. The second attempt at `kd_rs_flitbuf` stopped at the hold buffer limit (-18.0 ps at the write
