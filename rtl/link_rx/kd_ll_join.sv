@@ -270,19 +270,28 @@ module kd_ll_join
   // latest with the status of the flit, which comes before that cycle.
   assign next_crc_here = i_crc_valid && (crc_slot_r == i_next_slot);
 
+  function automatic entry_t table_entry(slot_t slot);
+    entry_t entry;
+    entry.crc_seen    = crc_seen_r[slot];
+    entry.crc_diff    = crc_diff_r[slot];
+    entry.uncorr      = uncorr_r[slot];
+    entry.touched     = touched_r[slot];
+    entry.ll          = ll_r[slot];
+    entry.hdr         = hdr_r[slot];
+    entry.number      = number_r[slot];
+    entry.stale       = stale_r[slot];
+    entry.x8          = x8_r[slot];
+    entry.win         = win_r[slot];
+    entry.ll2         = ll2_r[slot];
+    entry.win_touched = win_touched_r[slot];
+    return entry;
+  endfunction
+
   always_comb begin
-    next_entry.crc_seen    = crc_seen_r[i_next_slot] || next_crc_here;
-    next_entry.crc_diff    = next_crc_here ? crc_diff_in : crc_diff_r[i_next_slot];
-    next_entry.uncorr      = uncorr_r[i_next_slot];
-    next_entry.touched     = touched_r[i_next_slot];
-    next_entry.ll          = ll_r[i_next_slot];
-    next_entry.hdr         = hdr_r[i_next_slot];
-    next_entry.number      = number_r[i_next_slot];
-    next_entry.stale       = stale_nxt[i_next_slot];
-    next_entry.x8          = x8_r[i_next_slot];
-    next_entry.win         = win_r[i_next_slot];
-    next_entry.ll2         = ll2_r[i_next_slot];
-    next_entry.win_touched = win_touched_r[i_next_slot];
+    next_entry = table_entry(i_next_slot);
+    next_entry.crc_seen = next_entry.crc_seen || next_crc_here;
+    if (next_crc_here) next_entry.crc_diff = crc_diff_in;
+    next_entry.stale = stale_nxt[i_next_slot];
   end
 
   always_ff @(posedge i_clk) begin
@@ -637,18 +646,8 @@ module kd_ll_join
   end
 
   always_comb begin
-    fix_entry.crc_seen    = crc_seen_r[i_fix_slot];
-    fix_entry.crc_diff    = crc_seen_r[i_fix_slot] ? crc_diff_r[i_fix_slot] : join_entry_r.crc_diff;
-    fix_entry.uncorr      = uncorr_r[i_fix_slot];
-    fix_entry.touched     = touched_r[i_fix_slot];
-    fix_entry.ll          = ll_r[i_fix_slot];
-    fix_entry.hdr         = hdr_r[i_fix_slot];
-    fix_entry.number      = number_r[i_fix_slot];
-    fix_entry.stale       = stale_r[i_fix_slot];
-    fix_entry.x8          = x8_r[i_fix_slot];
-    fix_entry.win         = win_r[i_fix_slot];
-    fix_entry.ll2         = ll2_r[i_fix_slot];
-    fix_entry.win_touched = win_touched_r[i_fix_slot];
+    fix_entry = table_entry(i_fix_slot);
+    if (!fix_entry.crc_seen) fix_entry.crc_diff = join_entry_r.crc_diff;
   end
 
   a_next_slot :
