@@ -397,7 +397,6 @@ module kd_rs_dec
   // one of the two cycles after a two-pass status must stay free to keep its CRC term within 4
   // cycles. The other statuses wait in the first cycle when a fast verdict is due in the second,
   // and in the second when the first carried a status.
-  logic [1:0] fast_ahead_r;  // syndromes one and two cycles ago
   logic [LATE_CYCLES-1:0] late_valid_r;
   logic hold_after_late;
   logic off_pend_r;
@@ -424,18 +423,11 @@ module kd_rs_dec
   assign slow_pick = slow_pend_r ? slow_pend_status_r : slow_status;
   assign off_pick_kind = off_pend_r ? off_pend_kind_r : syn_info.kind;
   assign slow_pick_kind = slow_pend_r ? slow_pend_kind_r : slow_info.kind;
-  assign hold_after_late = (late_valid_r[0] && fast_ahead_r[1]) || (late_valid_r[1] && o_status_valid);
+  // A syndrome two cycles ago can give a fast verdict in the next cycle
+  assign hold_after_late = (late_valid_r[0] && held_wait_r[1]) || (late_valid_r[1] && o_status_valid);
   assign grant_off = off_any && !fast_hit && !hold_after_late;
   assign grant_slow = slow_any && !fast_hit && !off_any && !hold_after_late;
   assign status_valid_nxt = fast_hit || ((off_any || slow_any) && !hold_after_late);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fast_ahead_r <= '0;
-    end else begin
-      fast_ahead_r <= {fast_ahead_r[0], syn_valid};
-    end
-  end
 
   always_comb begin
     if (fast_hit) begin
@@ -584,7 +576,7 @@ module kd_rs_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slow_pend_r |-> !slow_fresh);
   // A fast verdict is never due without the warning that holds the other statuses
   a_fast_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fast_ahead_r[1] |=> !fast_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_wait_r[1] |=> !fast_valid[0]);
   // A two-pass CRC term comes 3 cycles after its status and one later for each status in the
   // next two cycles, so these two keep every term within 4 cycles
   a_crc_term_bound :
