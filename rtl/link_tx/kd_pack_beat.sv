@@ -608,7 +608,8 @@ module kd_pack_beat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_pass && turn_pass));
   a_fill_not_holder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) st.fill_ran |-> st.fill_turn != st.turn);
-  // a class gets a quantum only once its deficit is spent, so no claim grows past one quantum
+  // no deficit grows past one quantum of the largest weight; a second quantum given to a class of
+  // weight 7 or less stays within that bound and is not caught here
   for (genvar c = 0; c < NC; c++) begin : g_claim
     a_one_quantum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
