@@ -2,6 +2,7 @@
 module kd_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64,
+    parameter bit WRITE_ON_FALL = 1'b0,  // launch the macro write port on the falling edge
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,
@@ -28,31 +29,47 @@ module kd_ram_1r1w #(
   logic [RSW-1:0] rd_row_r;
   logic [TAW-1:0] wr_tile_addr;
   logic [TAW-1:0] rd_tile_addr;
-  logic wr_en_r;
-  logic [AW-1:0] wr_addr_r;
-  logic [WIDTH-1:0] wr_data_r;
+  logic wr_en_m;
+  logic [AW-1:0] wr_addr_m;
+  logic [WIDTH-1:0] wr_data_m;
 
   // WRITE LAUNCH
-  // The write port is launched on the falling edge, because a 50 ps hold time on every macro write pin would
-  // otherwise take a chain of hold buffers per bit, and the write still lands on the next rising edge.
-  // wr_en_r has no reset, since it follows i_wr_en every cycle and the users hold i_wr_en low in reset.
-  always_ff @(negedge i_clk) begin
-    wr_en_r   <= i_wr_en;
-    wr_addr_r <= i_wr_addr;
-    wr_data_r <= i_wr_data;
+  // A write port fed from registers or ports with little logic is launched on the falling edge, because the
+  // 50 ps hold time of every macro write pin would otherwise take a chain of hold buffers per bit. The write
+  // still lands on the next rising edge, but the logic in front of the port gets half a period, so a port
+  // behind deep logic keeps the rising edge. wr_en_r has no reset, since it follows i_wr_en every cycle and
+  // the users hold i_wr_en low in reset.
+  if (WRITE_ON_FALL) begin : g_fall
+    logic wr_en_r;
+    logic [AW-1:0] wr_addr_r;
+    logic [WIDTH-1:0] wr_data_r;
+
+    always_ff @(negedge i_clk) begin
+      wr_en_r   <= i_wr_en;
+      wr_addr_r <= i_wr_addr;
+      wr_data_r <= i_wr_data;
+    end
+
+    assign wr_en_m   = wr_en_r;
+    assign wr_addr_m = wr_addr_r;
+    assign wr_data_m = wr_data_r;
+  end else begin : g_rise
+    assign wr_en_m   = i_wr_en;
+    assign wr_addr_m = i_wr_addr;
+    assign wr_data_m = i_wr_data;
   end
 
   // Arrays shallower than a tile use its low rows
-  assign wr_tile_addr = TAW'(wr_addr_r);
+  assign wr_tile_addr = TAW'(wr_addr_m);
   assign rd_tile_addr = TAW'(i_rd_addr);
 
-  assign wr_data_pad  = {{(COLS * TILE_W - WIDTH) {1'b0}}, wr_data_r};
+  assign wr_data_pad  = {{(COLS * TILE_W - WIDTH) {1'b0}}, wr_data_m};
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     logic wr_sel;
     logic rd_sel;
     if (ROWS > 1) begin : g_dec
-      assign wr_sel = (wr_addr_r[AW-1:TAW] == RSW'(r));
+      assign wr_sel = (wr_addr_m[AW-1:TAW] == RSW'(r));
       assign rd_sel = (i_rd_addr[AW-1:TAW] == RSW'(r));
     end else begin : g_one
       assign wr_sel = 1'b1;
@@ -66,7 +83,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_en_r & wr_sel),
+            .wen_in   (wr_en_m & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
@@ -78,7 +95,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_en_r & wr_sel),
+            .wen_in   (wr_en_m & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
@@ -90,7 +107,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_en_r & wr_sel),
+            .wen_in   (wr_en_m & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})

@@ -55,7 +55,8 @@ module kd_retry
 
   kd_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
-      .WIDTH(BEAT_W)
+      .WIDTH(BEAT_W),
+      .WRITE_ON_FALL(1'b1)
   ) u_buffer (
       .i_clk    (i_clk),
       .i_wr_en  (i_st_valid),

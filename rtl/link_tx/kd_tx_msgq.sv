@@ -201,7 +201,8 @@ module kd_tx_msgq
   for (genvar c = 0; c < WORDS; c++) begin : g_col
     kd_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(32)
+        .WIDTH(32),
+        .WRITE_ON_FALL(1'b1)
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (col_wr_en[c]),

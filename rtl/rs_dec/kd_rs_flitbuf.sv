@@ -78,7 +78,8 @@ module kd_rs_flitbuf
 
   kd_ram_1r1w #(
       .DEPTH(SLOTS * FLIT_BEATS),
-      .WIDTH(BEAT_W)
+      .WIDTH(BEAT_W),
+      .WRITE_ON_FALL(1'b1)
   ) u_beat_ram (
       .i_clk    (i_clk),
       .i_wr_en  (beat_wr_en),
@@ -92,7 +93,8 @@ module kd_rs_flitbuf
   // Error list of each flit, read with its first beat and held for the other three
   kd_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(ERRS_W)
+      .WIDTH(ERRS_W),
+      .WRITE_ON_FALL(1'b1)
   ) u_errs_ram (
       .i_clk    (i_clk),
       .i_wr_en  (errs_wr_en),
