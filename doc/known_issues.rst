@@ -34,11 +34,6 @@ Failing tests and missed targets
        3. The vectors of seed 3 cut three flits, after 2, 3 and 3 beats, so the stimulus check fails with
        every check of the decoder passing. The outcome depends on the generated vectors alone. ``make
        test`` runs seed 1, where the test passes, so the test is not in ``dv/known_failures.list``.
-   * - ``bridge_ll`` on seed 2
-     - ``make test TEST=bridge_ll SEED=2`` fails at cycle 14,550 with a sweep verdict before the receiver
-       drained, as the testbench scoreboard reports it. It fails the same way on commit 170c83e, before the
-       window functions of ``kd_ll_join`` and the assertion ``a_final_within_four`` of ``kd_ll_port``.
-       Seed 1, which CI runs, passes. The cause has not been looked into.
    * - ``link_tx_wrr_bound_x8``
      - At x8 with 16 parity and LL messages in beat 0 and in the window of every flit, seven classes of
        weight 15 and one of weight 1 compete. A class of weight 15 waited 266 slots against the 180 of

@@ -163,6 +163,7 @@ module tb_bridge_ll;
   bit flit_ll;  // current flit carries a copy
   bit flit_cut_pending = 0;
   bit cur_copy_seen = 0;
+  bit cut_before_copy = 0;  // flit cut after raw beat 0, its copy still to leave the port
   logic [LL_IDX_W-1:0] cur_copy_index;
   logic [LL_TAG_W-1:0] cur_copy_tag;
   bit pending[16];
@@ -178,6 +179,7 @@ module tb_bridge_ll;
   bit fc_shown_hidden;
   int unsigned copies = 0, finals = 0, hiddens = 0, verdicts = 0, aborted = 0, swept = 0;
   int unsigned bad_desc = 0;
+  int unsigned cut_late = 0;  // copies that left after the abort of their flit
   int unsigned commits = 0;
   int unsigned two_lane_cycles = 0;  // verdicts on both lanes in one cycle
   int unsigned max_first_delay = 0;
@@ -242,6 +244,7 @@ module tb_bridge_ll;
     flit_beat = 0;
     cur_copy_seen = 0;
     llo_second = 0;
+    cut_before_copy = 0;
     ll_shown = 0;
     fc_shown = 0;
   endfunction
@@ -311,9 +314,15 @@ module tb_bridge_ll;
               stale[llo_index] = i_link_down;
               issued[llo_index] = 0;
               expect_aborted[llo_index] = 0;
-              cur_copy_seen = 1;
-              cur_copy_index = llo_index;
-              cur_copy_tag = llo_tag;
+              if (cut_before_copy) begin
+                expect_aborted[llo_index] = 1;
+                cut_before_copy = 0;
+                cut_late++;
+              end else begin
+                cur_copy_seen  = 1;
+                cur_copy_index = llo_index;
+                cur_copy_tag   = llo_tag;
+              end
               copies++;
             end
           end else begin
@@ -437,7 +446,10 @@ module tb_bridge_ll;
       end
       if (i_abort && flit_ll && flit_beat_active) begin
         // copy cut before its last beat
+        // An abort in the cycle after raw beat 0 comes before the copy leaves, and the copy that
+        // follows still gets the aborted verdict of a cut flit.
         if (cur_copy_seen) expect_aborted[cur_copy_index] = 1;
+        else cut_before_copy = 1;
         cur_copy_seen = 0;
       end
       if (i_link_down) for (int i = 0; i < 16; i++) if (pending[i]) stale[i] = 1;
@@ -774,6 +786,7 @@ module tb_bridge_ll;
         "RESULT ll receiver verdicts during link-down %0d, quick link-ups %0d, accepts at link-up %0d",
         late_passed, quick_ups, up_accepts);
     $display("RESULT ll beats 0 with a descriptor that makes no copy %0d", bad_desc);
+    $display("RESULT ll copies that left after the abort of their flit %0d", cut_late);
     $display("RESULT ll cycles with verdicts on both lanes %0d", two_lane_cycles);
     if (two_lane_cycles == 0) fail("no cycle with verdicts on both lanes");
     if (swept == 0 || aborted == 0 || hiddens == 0 || flushed == 0 || late_passed == 0)
