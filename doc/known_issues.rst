@@ -28,12 +28,6 @@ Failing tests and missed targets
        the flit decision with the line rotation). The excess lies in those stages and in the 2 cycles for
        which the decoder holds the beats of a two-pass flit. The stage printout is in
        ``dv/tb/tb_credit_loop.svh``.
-   * - ``rs_dec_reset`` on seed 3
-     - The testbench asks for a flush together with a beat other than the last once more than two flits
-       are cut, and it gives such a flush only to every other cut flit, when that flit was cut before beat
-       3. The vectors of seed 3 cut three flits, after 2, 3 and 3 beats, so the stimulus check fails with
-       every check of the decoder passing. The outcome depends on the generated vectors alone. ``make
-       test`` runs seed 1, where the test passes, so the test is not in ``dv/known_failures.list``.
    * - ``link_tx_wrr_bound_x8``
      - At x8 with 16 parity and LL messages in beat 0 and in the window of every flit, seven classes of
        weight 15 and one of weight 1 compete. A class of weight 15 waited 266 slots against the 180 of

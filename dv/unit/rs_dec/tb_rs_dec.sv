@@ -550,7 +550,9 @@ module tb_rs_dec;
   int cut_flits = 0;
 
   // Now and then the flush comes with a beat: with the last beat the flit is kept, with the beat
-  // after a cut flit's last one that beat is dropped.
+  // after a cut flit's last one that beat is dropped. A flit cut after three beats takes the flush
+  // with its third beat instead, because a fourth would complete it, and the cycle after stays empty
+  // so that the next flit starts in the same cycle either way.
   task automatic send_flit(int i);
     int beats;
     bit flush_on_beat;
@@ -589,16 +591,22 @@ module tb_rs_dec;
           flush_with_last++;
         end
       end
+      if (flush_on_beat && beats == FLIT_BEATS - 1 && b == beats - 1) begin
+        flush = 1'b1;
+        flush_with_beat++;
+      end
       @(negedge clk);
     end
     if (beats < FLIT_BEATS) begin
       idle_inputs();
-      flush = 1'b1;
-      if (flush_on_beat && beats < FLIT_BEATS - 1) begin
-        beat_valid = 1'b1;
-        beat_idx = BEAT_IDX_W'(beats);
-        beat = vecs[i].raw[BEAT_W*beats+:BEAT_W];
-        flush_with_beat++;
+      if (!(flush_on_beat && beats == FLIT_BEATS - 1)) begin
+        flush = 1'b1;
+        if (flush_on_beat) begin
+          beat_valid = 1'b1;
+          beat_idx = BEAT_IDX_W'(beats);
+          beat = vecs[i].raw[BEAT_W*beats+:BEAT_W];
+          flush_with_beat++;
+        end
       end
       @(negedge clk);
     end
@@ -718,7 +726,7 @@ module tb_rs_dec;
       if (cut_flits == 0) fail("the reset cut no flit in flight");
     end
     if (!idle) fail("not idle after every flit has left");
-    if (flush_with_last == 0 || (partial_flits > 2 && flush_with_beat == 0))
+    if (flush_with_last == 0 || (partial_flits > 1 && flush_with_beat == 0))
       fail($sformatf(
            "flush with a last beat %0d, with another beat %0d", flush_with_last, flush_with_beat));
     if (test_name == "rs_dec_directed" && short_unc_flits == 0)
