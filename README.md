@@ -129,7 +129,9 @@ link) for seeds 2 to 10 and was stopped after 395 runs: seeds 2 to 5 of every to
 and 7 of some. 388 passed, 6 were the listed `stream_goodput` miss and one failed: `ll_slot_slip_x8` on seed
 2 overflowed the final copy queue of the joiner. The queue now has eight entries, and the six LL tests at x8
 and with slips pass on seeds 1 to 10 with it. On that RTL (commit e4d0e5a) seeds 6 to 10 of every top-level
-test then ran, 378 runs in all: 373 passed and 5 were the listed `stream_goodput` miss.
+test then ran, 378 runs in all: 373 passed and 5 were the listed `stream_goodput` miss. A sweep of commit
+ef3311b ran seeds 2 and 3 of the 72 top-level tests that have no fixed seed and are not listed known
+failures (`stream_goodput` left out), with `--jobs 2`: all 144 runs passed.
 
 Synthesis on ASAP7 at the slow corner, before placement and with an ideal clock (`make synth UNIT=<unit>`).
 The figures of `kd_tx_fec`, `kd_train`, `kd_stream`, `kd_tx_msgq` and `kd_crc_fix` are from earlier RTL
