@@ -456,9 +456,10 @@ Memories
 Every array sits behind ``kd_ram_1r1w`` or ``kd_ram_1p``. In simulation they are plain arrays. For
 synthesis (``KD_ASAP7_MACROS``) arrays are tiled from the ASAP7 fake register files (1R1W 128x64, 64x64,
 32x46) and fake RAMs (one port 256x256, 64x256). A read of the address written in the same cycle is
-undefined in the macros, so the wrapper asserts that it never happens. For synthesis the wrapper launches
-the macro's write port from registers on the falling edge, to meet the macros' hold time, and the write
-lands on the same rising edge as in simulation (``implementation.rst``).
+undefined in the macros, so the wrapper asserts that it never happens. For synthesis a wrapper whose write
+data comes through little logic launches the macro's write port from registers on the falling edge, to meet
+the macros' hold time, and the write lands on the same rising edge as in simulation. The receive class
+buffers keep the rising edge, because their write data needs the full period (``implementation.rst``).
 
 .. list-table::
    :header-rows: 1

@@ -147,34 +147,63 @@ Constraints
 
 No path carries a false-path or multicycle exception.
 
-Under ``KD_ASAP7_MACROS`` the RAM wrappers launch the write enable, write address and write data of every
-register file from registers on the falling edge, and the macro takes them on the next rising edge, the same
-edge as before. The macros have a hold time of 50 ps on every input pin, and a write port launched on the
-rising edge needed a chain of hold buffers on each data bit (``kd_retry`` below). The falling edge gives
-those pins half a period of hold margin. The cost is that the paths into the wrapper's write port get half
-a period (1,041.5 ps) instead of a full one. STA times these half-cycle paths from the clock alone, so they
-need no exception. A one-port RAM has one address for reads and writes, so ``kd_ram_1p`` moves its whole
-port to the falling edge and its read address also gets half a period. No unit uses ``kd_ram_1p`` at
-present. The read port of ``kd_ram_1r1w`` stays on the rising edge. Its pins have the same hold time, but
-they take only the read address and enable, a few nets that hold repair can delay once for all tiles.
+Under ``KD_ASAP7_MACROS`` the register file wrapper ``kd_ram_1r1w`` can launch the write enable, write
+address and write data of its macros from registers on the falling edge (parameter ``WRITE_ON_FALL``). The
+macro takes them on the next rising edge, the same edge as without the registers. The macros have a hold
+time of 50 ps on every input pin, and a write port fed from a port or a register through little logic
+needed a chain of hold buffers on each data bit (``kd_retry`` below). The falling edge gives those pins half
+a period of hold margin, and the logic in front of the port gets half a period (1,041.5 ps) instead of a
+full one. STA times these half-cycle paths from the clock alone, so they need no exception. The read port
+stays on the rising edge. Its pins have the same hold time, but they take only the read address and
+enable, a few nets that hold repair can delay once for all tiles.
+
+The replay buffer (``kd_retry``), the flit buffer of the decoder (``kd_rs_flitbuf``) and the transmit class
+queues (``kd_tx_msgq``) launch on the falling edge. The receive class buffers (``kd_rx_msgbuf``) build their
+write data from the three fragments of a beat, and with half a period ``make synth UNIT=kd_rx_msgbuf``
+missed by 651.7 ps (commit ef3311b, from ``i_frag`` through the fragment pick and merges to the write data
+of the macro), so they keep the rising edge. ``kd_ram_1p`` moves its whole port to the falling edge, because
+its one address serves reads and writes. No unit uses it at present.
 
 .. list-table::
    :header-rows: 1
 
    * - module
-     - worst setup slack into a falling-edge register (ps)
-     - path (levels)
+     - launch edge
+     - worst setup slack (ps)
+     - worst hold slack (ps)
+     - commit
    * - ``kd_retry``
+     - falling
      - +349.0
-     - ``i_st_idx[0]`` to ``u_buffer/wr_addr_r[0]`` (0)
+     -
+     - 9b41ef4
    * - ``kd_rs_flitbuf``
+     - falling
      - +276.3
-     - ``i_rst_n`` to ``u_beat_ram/wr_en_r`` (2)
+     -
+     - 9b41ef4
+   * - ``kd_tx_msgq``
+     - falling
+     - +380.0
+     - +16.0
+     - ef3311b
+   * - ``kd_rx_msgbuf``
+     - falling
+     - -651.7
+     - +19.0
+     - ef3311b
+   * - ``kd_rx_msgbuf``
+     - rising
+     - +335.0
+     - +19.0
+     - 7eb534c
 
-Both figures are from ``make synth UNIT=<module>`` on commit 9b41ef4, at the slow corner before placement.
-In ``kd_retry`` the write data and address come from ports with the input delay of 624.9 ps. In
-``kd_rs_flitbuf`` the reset gates the write enable, and the reset net is not buffered before placement, so
-its figure can shrink in a layout.
+The figures are from ``make synth UNIT=<module>`` at the slow corner before placement. In ``kd_retry`` the
+worst path runs from the port ``i_st_idx[0]`` to the write address register (no logic), and in
+``kd_rs_flitbuf`` from ``i_rst_n``, which gates the write enable and is not buffered before placement, so
+that figure can shrink in a layout. In ``kd_rx_msgbuf`` the input delay of the unit run (624.9 ps) leaves
+the fragment logic less time than it has inside ``kd_link_rx``, where ``i_frag`` comes from registers of
+``kd_rx_unpack``, but the logic alone (about 1,000 ps) does not fit half a period either way.
 
 Gate-level check
 ----------------
