@@ -191,6 +191,25 @@ package kd_ltx_pkg;
     FK_REPLAY  = 3'd4
   } kd_flit_kind_e;
 
+  // Flit of a slot, from its decision through assembly
+  typedef struct packed {
+    kd_flit_kind_e         kind;
+    logic                  payload;
+    logic                  ll;
+    kd_seq_t               seq;
+    logic [WORD_IDX_W-1:0] pack_end;
+    logic [WORD_IDX_W-1:0] bulk_end;
+    kd_mode_t              mode;
+    logic [1:0]            ctrl_index;
+    kd_mode_t              ctrl_mode;
+    logic                  rp_ll;
+    logic [WORD_IDX_W-1:0] rp_end;
+    logic                  split;       // payload planned in two halves at x8
+    logic                  half2;       // its second half was planned
+    logic                  win;         // the LL window in beat 2 carries a message
+    logic                  cut;
+  } kd_slot_flit_t;
+
   // Largest offer of a flit that starts fresh, from the queue and credit bound. Five lines would be
   // written only when the message ends past 64 words from the line start, so such an end is held back.
   function automatic kd_offer_t fresh_offer(input kd_bound_t bound);

@@ -704,7 +704,7 @@ module tb_link_tx_packer;
         miss[c] = 0;
       end
     end else begin
-      if (u_dut.dec) begin
+      if (u_dut.u_slot.dec) begin
         if (trace_wrr) begin
           string l;
           l = $sformatf("DBG %0d turn %0d", cycle, u_dut.u_plan.var_r.turn);

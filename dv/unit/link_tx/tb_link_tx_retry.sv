@@ -433,10 +433,10 @@ module tb_link_tx_retry;
 
   // A stored flit follows at most one inserted LL flit
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_packer.dec) begin
-      if (u_dut.u_packer.dec_flit.kind == FK_LL_ONLY && prev_kind == FK_LL_ONLY)
+    if (rst_n && u_dut.u_packer.u_slot.dec) begin
+      if (u_dut.u_packer.u_slot.dec_flit.kind == FK_LL_ONLY && prev_kind == FK_LL_ONLY)
         fail("two inserted LL flits in a row");
-      prev_kind <= u_dut.u_packer.dec_flit.kind;
+      prev_kind <= u_dut.u_packer.u_slot.dec_flit.kind;
     end
     if (rst_n && peer_ack_valid && peer_nak && u_dut.u_retry.replaying_r) nak_in_replay++;
     if (rst_n && u_dut.u_retry.ack_good && !u_dut.u_retry.nak_r && u_dut.u_retry.replaying_taken &&
@@ -1046,7 +1046,7 @@ module tb_link_tx_retry;
     @(posedge clk);
     sw_req <= 1'b0;
     repeat (100) @(posedge clk);
-    if (u_dut.u_packer.sw_state_r != 2'd1) fail("switch did not wait for the large flits");
+    if (u_dut.u_packer.u_slot.sw_state_r != 2'd1) fail("switch did not wait for the large flits");
     abort <= 1'b1;
     tx_en <= 1'b0;
     @(posedge clk);
