@@ -61,6 +61,16 @@ export IO_PLACER_H        = M4 M6
 export IO_PLACER_V        = M5 M7
 endif
 
+# The own logic of the packer is split in two. kd_pack_assembly has 5,835 pins (the class windows, the stored
+# beat and the LL message in, the beat out) on 3,430 um2 of cells, and kd_pack_slot has 1,587 pins (two
+# plans of four beats in) on 353 um2. At 40% on M4 and M5 their edges would hold 0.64 and 0.76 times their
+# pins. On two layer pairs at 20% they hold about 1.6 and 1.9 times.
+ifneq ($(filter $(DESIGN_NAME),kd_pack_assembly kd_pack_slot),)
+export CORE_UTILIZATION   = 20
+export IO_PLACER_H        = M4 M6
+export IO_PLACER_V        = M5 M7
+endif
+
 # ROUTING CONGESTION
 # At 40% and a density of 0.55 the detailed router still had about 2,300 violations in kd_tx_fec in its third
 # iteration, at up to 14.5 GB. A larger core, a lower density and one site of padding beside every cell
