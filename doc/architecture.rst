@@ -447,7 +447,7 @@ further.
 The decision of a slot takes ``i_abort`` a cycle late, and its beat selects come from the slot state, so
 ``i_tx_en`` reaches the take enable of the class queues through one gate. This is safe because ``kd_train`` lowers
 ``tx_en`` in the cycle in which it raises the abort and keeps it low in the next one (asserted in
-``kd_flit_packer``), so no flit can be decided in either cycle. The flit in flight is still cut by the
+``kd_pack_slot``), so no flit can be decided in either cycle. The flit in flight is still cut by the
 abort of its own cycle, and the replay controller still takes the abort in its own cycle.
 
 Memories

@@ -316,7 +316,7 @@ proposal carries and the tests that now cover them in the built design.
        a cut flit are lost as before.
      - ``link_tx_retry`` (six aborts in the cycle after a window decision, each message sent again first);
        at the top level ``align_slip_x8_fec8`` on seeds 1, 2, 7 and 10, whose retrains each hit that cycle
-       once (cover point ``c_held_taken_again`` of ``kd_flit_packer``)
+       once (cover point ``c_held_taken_again`` of ``kd_pack_assembly``)
    * - X5
      - A segment that spans the window needs a second segment header at word 48, so the window costs 17
        words of bulk per flit, 28% to 45% of the x8 bulk area depending on the mode.

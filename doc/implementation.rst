@@ -99,6 +99,10 @@ Configuration
      - ``M4 M6``, ``M5 M7``
      - 6,737 pins on about 10,200 um2 of cells, for a layout of the whole packer. On M4 and M5 the edge at
        40% holds 0.97 times the pins, and on two layer pairs about 1.7 times.
+   * - ``CORE_UTILIZATION``, ``IO_PLACER_H``, ``IO_PLACER_V`` of ``kd_pack_assembly`` and ``kd_pack_slot``
+     - 20%, ``M4 M6``, ``M5 M7``
+     - 5,835 pins on 3,430 um2 of cells and 1,587 pins on 353 um2. On two layer pairs at 20% the edges
+       hold about 1.6 and 1.9 times the pins.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_*`` of ``kd_tx_fec``
      - 30%, 0.48, one site
      - room for pin access, because detailed routing at 40% and 0.55 did not converge
@@ -872,7 +876,8 @@ On commit 1d72e96, with the word rotation, it held 83,752 cells (10,218.0 um2, 6
   ``kd_pack_plan``) and two plan outputs (``o_plan``, 464, and ``o_plan_ll``, 348).
 
 In the run on commit 376249f the packer is within 1% of its size in the run on commit 682daad (95,250
-cells), with its word selects and its two planner variants unchanged.
+cells), with its word selects and its two planner variants unchanged. The logic of ``kd_flit_packer``
+itself has since moved into ``kd_pack_slot`` and ``kd_pack_assembly`` (see Layout results).
 
 Cuts
 ~~~~
@@ -1097,9 +1102,10 @@ The pins of the plan are the port bits of each module on the RTL of commit 170c8
 Before a run we check that they fit the die edge. The IO placer puts a pin on every second track of M4
 and M5, one slot per 99 nm of edge (2,028 slots on the 50.1 um die of ``kd_regs``), and the die edge grows
 with the square root of the cell area over the utilization. At 40% every module has at least 1.6 times its
-pins in slots, except four with their own settings in ``config.mk``: ``kd_stream``, ``kd_ll_port``
-(about 1.4 times at 20%), ``kd_axi_mgr`` (about 1.35 times at 40% and 1.55 times at 30%) and the whole
-``kd_flit_packer`` (0.97 times at 40% on M4 and M5).
+pins in slots, except six with their own settings in ``config.mk``: ``kd_stream``, ``kd_ll_port``
+(about 1.4 times at 20%), ``kd_axi_mgr`` (about 1.35 times at 40% and 1.55 times at 30%), the whole
+``kd_flit_packer`` (0.97 times at 40% on M4 and M5), and ``kd_pack_assembly`` and ``kd_pack_slot`` (0.64
+and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit 446e3a5.
 
 .. list-table::
    :header-rows: 1
@@ -1187,11 +1193,15 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - 1,183
      - 79
      - pass on commit 1d72e96
-   * - ``kd_flit_packer``
-     - ``kd_link_tx``, whole with ``kd_pack_plan`` and
-       ``kd_credit_report``
-     - 83,752
-     - 6,737
+   * - ``kd_pack_slot``
+     - ``kd_link_tx``
+     - 3,413 (``make synth`` of the module, commit 446e3a5)
+     - 1,587
+     - not run
+   * - ``kd_pack_assembly``
+     - ``kd_link_tx``
+     - 26,888 (``make synth`` of the module, commit 446e3a5)
+     - 5,835
      - not run
    * - ``kd_rx_msgbuf``
      - ``kd_link_rx``, 128 lines, one for six classes
@@ -1264,10 +1274,30 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - not run
 
 ``kd_rs_bm`` is a single module of 77,376 cells, past the 40,000-cell limit, with no sub-module to split
-off. ``kd_flit_packer`` holds 29,182 cells of its own around ``kd_pack_plan`` and ``kd_credit_report``
-(83,752 in all), so its own logic could only be laid out apart with ``kd_pack_plan`` as a hard macro, which
-this flow does not build. Both are to be tried whole, as larger units, after the others, because the
-largest run so far held 16.5 GB on a machine of 23 GB that other jobs share.
+off. It is to be tried whole, as a larger unit, after the others, because the largest run so far held
+16.5 GB on a machine of 23 GB that other jobs share.
+
+``kd_flit_packer`` is now only the glue of four sub-modules, each of them a unit of the plan above. Its own
+logic used to hold 29,182 cells around ``kd_pack_plan`` and ``kd_credit_report``, which left it no way to be
+laid out apart. It now sits in ``kd_pack_slot`` (slot decision, mode switch, the beat and plan select of
+each cycle and the take amounts) and ``kd_pack_assembly`` (LL capture, word sources, rotations, header, beat
+assembly and the output register). The cut lies at the assembly stage registers, so the glue carries the
+slot's flit record and selected plan beat into registers of ``kd_pack_assembly``, and the held window flag
+back into the slot decision from a register. The selected plan beat is a select in ``kd_pack_slot`` of the
+plan outputs of ``kd_pack_plan``, so the path from the plan registers to the word source registers crosses
+the glue twice. In the layouts of the sub-modules it is timed only against the port delays of
+``constraint.sdc``. ``make synth UNIT=kd_pack_slot`` gives +291.1 ps on this kind of path (``i_held`` to
+``o_plan``), and the whole path is timed in ``make synth UNIT=kd_flit_packer``. The new hierarchy was
+proved equivalent to the module before the split with eqy, with ``kd_pack_plan`` and ``kd_credit_report``
+black-boxed on both sides. That check is not kept in the repository.
+
+``make synth UNIT=kd_flit_packer`` on commit 446e3a5 gives 91,156 cells and 11,005.5 um2, with a worst setup
+slack of +310.2 ps (in ``kd_pack_plan``) and +414.2 ps at the registers of ``kd_pack_assembly``. On commit
+ef3311b, before the split, it gave 88,437 cells, 10,772.5 um2 and +223.2 ps (``i_ll_valid`` to ``o_take_en``,
++324.1 ps after the split). The logic of the packer itself grew from 29,031 to 30,721 cells, 514 of them in
+the glue (the buffers of ``o_st_data`` and ``o_st_idx``). We expect that synthesis cannot share logic across
+the two new boundaries, but we have not traced the added cells. The planner, whose RTL did not change, grew
+by 1,029 cells.
 
 The class buffers differ only in depth and in the constant their fragment class is compared with, so one
 buffer of each depth stands for all eight: ``kd_rx_msgbuf`` with its defaults (``CL_WREQ``, 128 lines) and

@@ -96,8 +96,9 @@ Failing tests and missed targets
        inputs through the slot tables and the CRC compare to its second verdict outputs, and its detailed
        routing was ended by the kernel for lack of memory. The joiner now reads its slot tables a cycle
        ahead, so only the compare and the reason select remain on that path, and it has not been laid out
-       since. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
-       size of a unit and have not been laid out. ``kd_lane_rx`` and ``kd_lane_tx`` were in detailed
+       since. ``kd_rs_bm`` (77,376 cells) is past the size of a unit and has not been laid out.
+       ``kd_flit_packer`` is to be laid out by its sub-modules, and its new ``kd_pack_slot`` and
+       ``kd_pack_assembly`` have not been laid out yet. ``kd_lane_rx`` and ``kd_lane_tx`` were in detailed
        routing when they were stopped. The other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``,
        ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists them with their
        state).
@@ -145,7 +146,7 @@ Features not yet built
        only by ``o_ll_ready`` being high in the cycle in which ``o_link_up`` falls, so
        ``ll_held_down_x8`` picks its write offset by that cycle, and fails when none of the ten offsets
        it sweeps shows it. In its coverage data on seeds 1 to 3 the cover points ``c_held_taken_again``
-       and ``c_held_dropped`` of ``kd_flit_packer`` were hit once each, at that offset (2 cycles before
+       and ``c_held_dropped`` (now in ``kd_pack_assembly``) were hit once each, at that offset (2 cycles before
        the rise of ``o_ll_ready``). ``align_slip_x8_fec8`` hit ``c_held_taken_again`` once on each of
        seeds 1, 2, 7 and 10.
    * - Exact cycles of three model cases

@@ -218,7 +218,7 @@ that updates all registers together.
   of a new one.
 - A request to switch to less slot space can come in any cycle. From then on
   new flits are packed for the smaller space, and the transmitter waits until
-  the newest flit packed for the larger space is acked, as ``kd_flit_packer``
+  the newest flit packed for the larger space is acked, as ``kd_pack_slot``
   tracks it in ``sw_seq_r``. The countdown and the switch itself are one step
   in the model, taken right after the wait, so any stored flit packed for the
   larger space that is replayed later is sent in the smaller mode. A retrain
@@ -552,13 +552,13 @@ Findings
        wait for the end of the replay, which gives this.
    * - With nothing unacked, the switch request to less slot space comes in
        the cycle in which the packer decides a new flit packed for the larger
-       space (flit 0). ``kd_flit_packer`` sets ``sw_seq_r`` to
+       space (flit 0). ``kd_pack_slot`` sets ``sw_seq_r`` to
        ``i_next_seq - 1``, which is the flit before it, so the wait ends at
        once. A corrupted idle flit then brings a NAK, and flit 0 is replayed
        after the switch in the smaller mode (7 steps, five of them clock
        cycles).
      - The drain must cover a flit decided in the cycle of the request.
-       ``kd_flit_packer`` now takes ``i_next_seq`` itself when a new flit is
+       ``kd_pack_slot`` now takes ``i_next_seq`` itself when a new flit is
        decided in the request cycle. The model follows the specification, and
        the copy named ``retry_pipe_drain_misses_request_cycle`` keeps the old
        capture. A
@@ -718,7 +718,7 @@ What the models leave out
   inserted flits), the tables of packed end and LL flag per entry (written in
   the decision cycle of a new flit and read at the replay pointer), ``i_init``,
   the receive pipeline of B, and a plan made before a switch request that
-  leaves during the wait (``kd_flit_packer`` moves ``sw_seq_r`` to it).
+  leaves during the wait (``kd_pack_slot`` moves ``sw_seq_r`` to it).
 - Fairness. The liveness property says that completion stays reachable from
   every state. It gives no bound on the number of replays.
 - Larger sizes. A first version of the retry model, with three flits in flight,

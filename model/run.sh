@@ -139,7 +139,7 @@ check retry_pipe_abort_ignores_ack retry_pipe.m "replay pointer names an unacked
   -e '/^  if abort then/,/^  end;/s/^    if ack_good then/    if false then/'
 check retry_pipe_free_on_ack retry_pipe.m "replay reads a freed or unwritten beat" \
   -e '/^    if slot_on_r & cur_kind = REPLAY & cur_seq % WINDOW = e then keep := true; end;/d'
-# The capture of sw_seq_r in kd_flit_packer as written, which misses a flit
+# The capture of sw_seq_r in kd_pack_slot as written, which misses a flit
 # decided in the cycle of the switch request. It is listed as a known issue.
 check retry_pipe_drain_misses_request_cycle retry_pipe.m \
   "flit packed for the larger space sent in the smaller mode" \

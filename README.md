@@ -160,7 +160,7 @@ loss lies in the mapping of the fast path itself, whose RTL did not change.
 | `kd_crc_fix` | 44,566 | 26,029 | +477 ps |
 | `kd_axi_bridge` | 145,263 | 79,652 | +346 ps |
 | `kd_link_tx` | 216,193 (-24.3 ps, `i_ll_valid` paths, commit 170c83e) | 228,811 and 144 register files (commit ef98b89, with the fill turn) | +262.5 ps |
-| `kd_flit_packer` | 94,379 (-498 ps) | 83,893 (commit c47cf76, with the word rotation and the WRR turn) | +274.8 ps |
+| `kd_flit_packer` | 94,379 (-498 ps) | 91,156 (commit 446e3a5, own logic split into `kd_pack_slot` and `kd_pack_assembly`; 88,437 with +223.2 ps on commit ef3311b, before the split) | +310.2 ps |
 | `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 31,801 and 9 register files (output stage in the RAM read register) | +335.0 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
@@ -206,8 +206,9 @@ on commit 170c83e missed setup after clock tree synthesis and was ended by the k
 detailed routing; the joiner now reads its slot tables a cycle ahead and has not been laid out since.
 `kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
 routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
-with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) and the whole
-`kd_flit_packer` (83,752 cells) are past the size of a unit and have not been laid out. The other
+with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) is past the size of a unit
+and has not been laid out. `kd_flit_packer` is to be laid out by its sub-modules `kd_pack_slot`, `kd_pack_assembly`,
+`kd_pack_plan` and `kd_credit_report`, of which only `kd_credit_report` has been laid out so far. The other
 sub-modules have not been laid out yet. The LL window at x8 changed `kd_ll_port` after its layout, which
 has not passed again on the current RTL.
 
