@@ -344,12 +344,29 @@ module tb_link_tx_packer;
   logic [LL_W-1:0] ll_data_q[$];
   int ll_len_q[$];
 
+  // Message numbers as the transmitter must give them: one per placed message, from 0 at link-up
+  kd_ll_num_t ll_number;
+  kd_ll_num_t ll_num_q[$];
+  int ll_numbers_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || init) ll_number <= '0;
+    else if (ll_take) ll_number <= ll_number + 1'b1;
+  end
+
+  function automatic void check_ll_number(kd_ll_desc_t d, kd_ll_num_t want, string where);
+    if (d.number != want) fail($sformatf("%s message number %0d, expected %0d", where, d.number, want));
+    if (d.rsvd != '0) fail($sformatf("%s descriptor bits [15:14] set", where));
+    ll_numbers_checked++;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ll_valid <= 1'b0;
     end else begin
       if (ll_take) begin
         ll_valid <= 1'b0;
+        ll_num_q.push_back(ll_number);
         ll_tag_q.push_back(int'(ll_tag));
         ll_data_q.push_back(ll_data);
         ll_len_q.push_back(int'(ll_len));
@@ -465,6 +482,7 @@ module tb_link_tx_packer;
         data = ll_data_q.pop_front();
         void'(ll_take_cycle_q.pop_front());
         if (int'(d.tag) != tag || int'(d.length) != len) fail("LL descriptor");
+        check_ll_number(d, ll_num_q.pop_front(), "beat 0");
         for (int j = 2; j < 16; j++) if (flit[j] != data[32*(j-2)+:32]) fail("LL data");
         if (h.ftype == FT_CONTROL) fail("LL in a control flit");
       end
@@ -606,6 +624,7 @@ module tb_link_tx_packer;
           data = ll_data_q.pop_front();
           void'(ll_take_cycle_q.pop_front());
           if (int'(d.tag) != tag || int'(d.length) != len) fail("LL window descriptor");
+          check_ll_number(d, ll_num_q.pop_front(), "window");
           for (int j = 2; j < 16; j++) if (flit[pos+j] != data[32*(j-2)+:32]) fail("LL window data");
         end
         ll_seen++;
@@ -780,6 +799,7 @@ module tb_link_tx_packer;
     ll_len_q.delete();
     ll_data_q.delete();
     ll_take_cycle_q.delete();
+    ll_num_q.delete();
     exp_seq = '0;
     expect_switch_at = -1;
     rst_n <= 1'b1;
@@ -1572,6 +1592,8 @@ module tb_link_tx_packer;
     void'(wait_report("whole test"));
     $display("flits %0d payload %0d idle %0d control %0d with LL %0d, LL sent %0d seen %0d", flits,
              payload_flits, idle_flits, control_flits, ll_flits, ll_sent, ll_seen);
+    $display("LL message numbers checked: %0d", ll_numbers_checked);
+    if (ll_seen != 0 && ll_numbers_checked == 0) fail("no LL message number checked");
     $display(
         "LL take to beat 0: %0d cycles; longest LL wait for a take: %0d cycles; longest gap between reports of a class: %0d headers",
         ll_take_to_beat_max, ll_wait_max, max_hdr_gap);
