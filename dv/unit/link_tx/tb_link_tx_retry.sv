@@ -222,18 +222,60 @@ module tb_link_tx_retry;
   int ll_drop_count = 0;
   logic ll_wait_down;  // the link went down while the message waited
 
+  // MESSAGE NUMBERS
+  // Every placed message takes the next number, from 0 at link-up. A message lost in a cut flit keeps
+  // its number, so the numbers sent skip it, and a held window message is sent again with its own.
+  kd_ll_num_t ll_number;
+  kd_ll_num_t ll_num_q[$];
+  int ll_numbers_checked = 0;
+  int ll_numbers_skipped = 0;
+  int ll_number_wraps = 0;  // a number 0 sent after 65535
+  int ll_wrap_in_flit = 0;  // 65535 in beat 0 and 0 in the window of one flit
+  int ll_first_after_init = 0;  // number 0 sent as the first message after an init
+  bit ll_since_init;  // no message sent since the last init
+  kd_ll_num_t ll_last_sent;
+  int ll_odd_pairs;  // x8 flits in a row with messages in both positions, an odd number in beat 0
+
+  always @(posedge clk) begin
+    if (!rst_n || init) ll_number <= '0;
+    else if (ll_take) ll_number <= ll_number + 1'b1;
+    if (!rst_n || init) ll_since_init = 1'b1;
+  end
+
+  function automatic void check_ll_number(kd_ll_desc_t d, string where);
+    kd_ll_num_t want;
+    want = ll_num_q.pop_front();
+    if (d.number != want) fail($sformatf("%s message number %0d, expected %0d", where, d.number, want));
+    if (d.rsvd != '0) fail($sformatf("%s descriptor bits [15:14] set", where));
+    if (ll_since_init) begin
+      if (want == '0) ll_first_after_init++;
+    end else begin
+      if (want == '0 && ll_last_sent == '1) ll_number_wraps++;
+      if (want != kd_ll_num_t'(ll_last_sent + 1'b1)) ll_numbers_skipped++;
+    end
+    ll_since_init = 1'b0;
+    ll_last_sent = want;
+    ll_numbers_checked++;
+  endfunction
+
   always @(posedge clk) if (ll_valid && !tx_en) ll_wait_down <= 1'b1;
 
   // LL messages taken for flits that an abort cuts before their last beat are lost, except a window
-  // message whose beat the abort stopped in the packer: it is sent again after the retrain
+  // message whose beat the abort stopped in the packer: it is sent again after the retrain. The abort
+  // is driven in abort_cycle and seen by the unit in the next cycle, and a last beat that leaves in
+  // that cycle completes its flit. A last beat leaves 5 cycles after its beat 0 take at x16, 8 at x8,
+  // and 4 after a window take.
   function automatic void ll_cut(int abort_cycle, bit x8);
     int i;
     i = ll_take_cycle_q.size() - 1;
     while (i >= 0 && ll_take_cycle_q[i] >= abort_cycle - (x8 ? 7 : 4)) begin
+      int last_beat;
+      last_beat = ll_take_cycle_q[i] + (ll_win_q[i] ? 4 : (x8 ? 8 : 5));
       if (ll_win_q[i] && ll_take_cycle_q[i] == abort_cycle) begin
         ll_held_kept++;
-      end else begin
+      end else if (last_beat > abort_cycle + 1) begin
         ll_take_cycle_q.delete(i);
+        ll_num_q.delete(i);
         ll_tag_q.delete(i);
         ll_len_q.delete(i);
         ll_data_q.delete(i);
@@ -251,6 +293,7 @@ module tb_link_tx_retry;
     end else begin
       if (ll_take) begin
         ll_valid <= 1'b0;
+        ll_num_q.push_back(ll_number);
         ll_tag_q.push_back(int'(ll_tag));
         ll_data_q.push_back(ll_data);
         ll_len_q.push_back(int'(ll_len));
@@ -464,6 +507,9 @@ module tb_link_tx_retry;
         kd_hdr_t h;
         sent_t s;
         int bulk_end;
+        kd_ll_num_t beat0_number;
+        bit window_sent;
+        window_sent = 0;
         bulk_end = 62 - int'(fec_t(cur_fec));
         h = kd_hdr_t'(cur[0]);
         check_structure(cur, bulk_end, 1'b1);
@@ -471,7 +517,9 @@ module tb_link_tx_retry;
         if (h.ll) begin
           kd_ll_desc_t d;
           d = kd_ll_desc_t'(cur[1]);
-          if (ll_tag_q.size() == 0) fail("LL with none taken");
+          if (ll_tag_q.size() == 0)
+            fail($sformatf("LL with none taken: tag %0d length %0d number %0d (type %0d seq %0d)", d.tag,
+                           d.length, d.number, h.ftype, h.seq));
           else begin
             if (int'(d.tag) != ll_tag_q[0] || int'(d.length) != ll_len_q[0])
               fail($sformatf(
@@ -484,6 +532,8 @@ module tb_link_tx_retry;
                    h.seq
                    ));
             for (int j = 2; j < 16; j++) if (cur[j] != ll_data_q[0][32*(j-2)+:32]) fail("LL data");
+            check_ll_number(d, "beat 0");
+            beat0_number = d.number;
             void'(ll_tag_q.pop_front());
             void'(ll_len_q.pop_front());
             void'(ll_data_q.pop_front());
@@ -496,13 +546,18 @@ module tb_link_tx_retry;
         if (cur_width == WIDTH_X8 && h.ftype != FT_PAYLOAD && cur[32][3:0] == SK_LL_WIN) begin
           kd_ll_desc_t d;
           d = kd_ll_desc_t'(cur[33]);
-          if (ll_tag_q.size() == 0) fail("LL window with none taken");
+          if (ll_tag_q.size() == 0)
+            fail($sformatf("LL window with none taken: tag %0d length %0d number %0d", d.tag, d.length,
+                           d.number));
           else begin
             if (int'(d.tag) != ll_tag_q[0] || int'(d.length) != ll_len_q[0])
               fail($sformatf("LL window tag %0d length %0d, expected %0d %0d", d.tag, d.length,
                              ll_tag_q[0], ll_len_q[0]));
             for (int j = 2; j < 16; j++)
             if (cur[32+j] != ll_data_q[0][32*(j-2)+:32]) fail("LL window data");
+            check_ll_number(d, "window");
+            if (h.ll && beat0_number == '1 && d.number == '0) ll_wrap_in_flit++;
+            window_sent = 1;
             void'(ll_tag_q.pop_front());
             void'(ll_len_q.pop_front());
             void'(ll_data_q.pop_front());
@@ -510,6 +565,7 @@ module tb_link_tx_retry;
             void'(ll_win_q.pop_front());
           end
         end
+        if (cur_width == WIDTH_X8) ll_odd_pairs = (h.ll && window_sent && beat0_number[0]) ? ll_odd_pairs + 1 : 0;
         s.words = cur;
         s.bulk_end = bulk_end;
         s.arrive = cycle + chan_delay;
@@ -766,6 +822,7 @@ module tb_link_tx_retry;
     ll_data_q.delete();
     ll_take_cycle_q.delete();
     ll_win_q.delete();
+    ll_num_q.delete();
     chan_q.delete();
     hdr_q.delete();
     corrupt_seq_q.delete();
@@ -802,6 +859,7 @@ module tb_link_tx_retry;
     ll_data_q.delete();
     ll_take_cycle_q.delete();
     ll_win_q.delete();
+    ll_num_q.delete();
     chan_q.delete();
     hdr_q.delete();
     corrupt_seq_q.delete();
@@ -864,36 +922,10 @@ module tb_link_tx_retry;
 
   kd_mode_t m;
   int replays_before;
+  string test_name;
 
-  initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    wrr_weights = 32'h1111_1111;
-    replay_timeout = 16'd600;
-    replay_limit = 8'd8;
-    gap_pct = 10;
-    ll_pct = 20;
-    corrupt_permille = 0;
-    lose_permille = 0;
-    chan_delay = 32;
-    headers_off = 0;
-    lose_next_nak = 0;
-    drop_controls = 0;
-    peer_mode_check = 0;
-    corrupt_idle_next = 0;
-    quiet = 0;
-    free_delay = 30;
-    chan_cut = 0;
-    inject_q = 0;
-    link_down = 1'b1;
-    traffic('1, 1, 600);
-    tx_en = 1'b0;
-    init = 1'b0;
-    abort = 1'b0;
-    sw_req = 1'b0;
-    mode = '0;
-    sw_mode = '0;
-
+  // ACKS, REPLAYS AND RETRAINS
+  task automatic retry_case();
     // 1. NAK in the middle of the window
     do_reset();
     m = '{WIDTH_X16, FEC_OFF};
@@ -1245,6 +1277,206 @@ module tb_link_tx_retry;
         "longest LL wait for a take: %0d cycles at x16, %0d at x8; NAKs during a replay %0d; acks past the replay pointer %0d",
         ll_wait_max, ll_wait_max_x8, nak_in_replay, ack_passed_pointer);
     if (ll_wait_max > 4 || ll_wait_max_x8 > 4) fail("an LL message waited more than 4 cycles");
+  endtask
+
+  // RETRAINS
+  task automatic abort_now();
+    abort <= 1'b1;
+    tx_en <= 1'b0;
+    @(posedge clk);
+    abort <= 1'b0;
+    ll_cut(cycle - 1, tx_mode.width == WIDTH_X8);
+  endtask
+
+  // Abort in the cycle after an LL window decision, so that the window message is held
+  task automatic abort_after_window();
+    int n;
+    if (tx_mode.width != WIDTH_X8) fail("window abort at x16");
+    n = 0;
+    @(posedge clk);
+    while (!(ll_take && cycle == beat0_out_cycle + 2) && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n == 4000) fail("no LL window decision to abort after");
+    abort_now();
+  endtask
+
+  task automatic retrain_done();
+    repeat (100) @(posedge clk);
+    for (int i = 0; i < chan_q.size(); i++) if (chan_q[i].arrive > cycle) chan_q[i].corrupt = 1;
+    mode  <= tx_mode;
+    tx_en <= 1'b1;
+  endtask
+
+  task automatic switch_to(kd_mode_t target);
+    sw_mode <= target;
+    sw_req  <= 1'b1;
+    @(posedge clk);
+    sw_req <= 1'b0;
+    wait (sw_done);
+    @(posedge clk);
+    if (tx_mode != target) fail("mode after switch");
+  endtask
+
+  // MESSAGE NUMBER CASES
+  // Replays, cut and held messages, a mode switch, the wrap inside one x8 flit, a link-down with a
+  // held message, and a reset, with a message offered in every cycle the packer allows
+  task automatic ll_number_case();
+    int held_before;
+    int drops_before;
+    int tries;
+    int n;
+
+    do_reset();
+    ll_pct = 100;
+    gap_pct = 50;
+    traffic('1, 1, 300);
+    link_up('{WIDTH_X8, FEC_P8});
+
+    // replayed flits with fresh messages, and retrains that cut or hold messages
+    corrupt_permille = 10;
+    held_before = ll_held_kept;
+    drops_before = ll_drop_count;
+    for (int k = 0; k < 8; k++) begin
+      repeat ($urandom_range(2000, 6000)) @(posedge clk);
+      if (k % 2 == 0) abort_after_window();
+      else abort_now();
+      retrain_done();
+    end
+    repeat (2000) @(posedge clk);
+    corrupt_permille = 0;
+    drain();
+    if (ll_held_kept - held_before < 4)
+      fail($sformatf("only %0d of 4 window aborts held a message", ll_held_kept - held_before));
+
+    // inserted LL flits ahead of control flits, and a retrain at x16
+    switch_to('{WIDTH_X16, FEC_P16});
+    corrupt_permille = 10;
+    repeat (3000) @(posedge clk);
+    abort_now();
+    retrain_done();
+    repeat (3000) @(posedge clk);
+    corrupt_permille = 0;
+    drain();
+    switch_to('{WIDTH_X8, FEC_P8});
+    if (ll_drop_count != drops_before) fail("a held window message dropped without a link-down");
+
+    // the wrap: LL input is paused and resumed until the flits carry pairs with an odd number in
+    // beat 0, so that 65535 and 0 share a flit
+    n = 0;
+    while (ll_number < 16'hF800 && n < 400000) begin
+      @(posedge clk);
+      n++;
+    end
+    tries = 0;
+    while (ll_odd_pairs < 20 && tries < 40) begin
+      ll_pct = 0;
+      repeat (40 + $urandom_range(0, 7)) @(posedge clk);
+      ll_pct = 100;
+      repeat (200) @(posedge clk);
+      tries++;
+    end
+    if (ll_odd_pairs < 20) fail("no run of message pairs with an odd number in beat 0");
+    n = 0;
+    while (ll_number_wraps == 0 && n < 40000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (ll_number_wraps == 0) fail("the message numbers did not wrap");
+
+    // replays and a held message after the wrap
+    $display("cycle %0d: wrapped", cycle);
+    corrupt_permille = 10;
+    repeat (4000) @(posedge clk);
+    abort_after_window();
+    retrain_done();
+    repeat (2000) @(posedge clk);
+    corrupt_permille = 0;
+    drain();
+
+    // link-down with a held window message: it is dropped, and the next link numbers from 0
+    $display("cycle %0d: link-down with a held window message", cycle);
+    drops_before = ll_drop_count;
+    held_before = ll_held_kept;
+    n = 0;
+    @(posedge clk);
+    while (!(ll_take && cycle == beat0_out_cycle + 2) && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    chan_cut = 1;
+    link_down <= 1'b1;
+    abort_now();
+    repeat (40) @(posedge clk);
+    if (ll_held_kept - held_before != 1) fail("the link-down held no window message");
+    if (ll_drop_count - drops_before != 1)
+      fail($sformatf("%0d held messages dropped at the link-down, expected 1", ll_drop_count - drops_before));
+    init <= 1'b1;
+    @(posedge clk);
+    init <= 1'b0;
+    @(posedge clk);
+    peer_restart();
+    chan_cut = 0;
+    link_up('{WIDTH_X16, FEC_P16});
+    corrupt_permille = 10;
+    repeat (3000) @(posedge clk);
+    abort_now();
+    retrain_done();
+    repeat (2000) @(posedge clk);
+    corrupt_permille = 0;
+    drain();
+
+    // reset in the middle of traffic
+    $display("cycle %0d: reset", cycle);
+    repeat (500) @(posedge clk);
+    do_reset();
+    link_up('{WIDTH_X8, FEC_OFF});
+    repeat (2000) @(posedge clk);
+    drain();
+    ll_pct = 20;
+
+    $display("RESULT LL numbers: %0d checked, %0d after a gap, %0d wraps, %0d with 65535 and 0 in one flit, %0d held",
+             ll_numbers_checked, ll_numbers_skipped, ll_number_wraps, ll_wrap_in_flit, ll_held_kept);
+    if (ll_wrap_in_flit == 0) fail("65535 and 0 never shared a flit");
+    if (ll_numbers_skipped == 0) fail("no message number was skipped by a cut flit");
+    if (ll_first_after_init != 3) fail($sformatf("%0d links started from number 0, expected 3", ll_first_after_init));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "link_tx_retry";
+    void'($urandom(seed));
+    wrr_weights = 32'h1111_1111;
+    replay_timeout = 16'd600;
+    replay_limit = 8'd8;
+    gap_pct = 10;
+    ll_pct = 20;
+    corrupt_permille = 0;
+    lose_permille = 0;
+    chan_delay = 32;
+    headers_off = 0;
+    lose_next_nak = 0;
+    drop_controls = 0;
+    peer_mode_check = 0;
+    corrupt_idle_next = 0;
+    quiet = 0;
+    free_delay = 30;
+    chan_cut = 0;
+    inject_q = 0;
+    link_down = 1'b1;
+    traffic('1, 1, 600);
+    tx_en = 1'b0;
+    init = 1'b0;
+    abort = 1'b0;
+    sw_req = 1'b0;
+    mode = '0;
+    sw_mode = '0;
+
+    if (test_name == "link_tx_ll_number") ll_number_case();
+    else retry_case();
+    $display("LL message numbers: %0d checked, %0d after a gap, %0d wraps, %0d first after an init",
+             ll_numbers_checked, ll_numbers_skipped, ll_number_wraps, ll_first_after_init);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
