@@ -250,7 +250,8 @@ covering test passes today is in ``known_issues.rst``.
      - medium
      - Link-up clears the counter and the window at both ends, the same event that restarts sequence
        numbers, and a retrain keeps both. With N2 a disagreement loses at most 32 messages.
-     - ``link_rx_ll_number`` (window after link-up), ``link_down_up``, ``retrain_replay_ll``
+     - ``link_rx_ll_number`` (window after link-up), ``link_down_up``, ``retrain_replay_ll``,
+       ``link_tx_ll_number`` (transmit counter from 0 after each link-up, kept through retrains)
    * - N6
      - The number lies in bytes 6 and 7, and a correction there must be known at the verdict, before the
        corrected beat 0 leaves the decoder.
@@ -406,7 +407,8 @@ a corrected beat 2 of an idle flit with a window message.
      - medium
      - Held messages are dropped at every link-down and counted in ``CNT_LL_FLUSH``. A held message is
        placed again only after a retrain.
-     - ``link_tx_retry`` checks that no held message is dropped without a link-down.
+     - ``link_tx_retry`` checks that no held message is dropped without a link-down, and
+       ``link_tx_ll_number`` that a message held at a link-down is dropped and the next link numbers from 0.
        ``ll_held_down_x8`` aims an abort at a window message and makes the retrain fail into a link-down,
        then checks ``CNT_LL_FLUSH`` and a fresh message with the same number
    * - Y5

@@ -217,10 +217,6 @@ Weaknesses found by reasoning or probes
        beat of its flit, while the corrected beat 0 leaves the decoder at most 40 cycles after that beat.
        The final copy then has more than 20 cycles to leave, and the two assertions did not fire in the
        top-level runs named in the row above. No proof bounds this.
-   * - LL message number at the transmitter
-     - The transmit unit tests check the tag, length and data of each LL descriptor but not the message
-       number, so only the top-level tests see the numbers that ``kd_flit_packer`` writes. The receive
-       tests build their own numbers.
    * - Verdict latency under status bursts
      - With another random stream, ``link_rx_random`` gave a verdict 7 cycles after its status (the unit
        test allows 6) when back-to-back statuses from the decoder model queued a two-pass CRC term in

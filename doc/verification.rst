@@ -66,13 +66,22 @@ Unit tests
      - ``kd_tx_fec``, ``kd_crc_rx``, ``kd_crc_fix``
      - CRC and parity against zlib and reedsolo in every mode with mode changes between flits; the CRC
        correction term for random error patterns
-   * - ``link_tx_packer``, ``link_tx_retry``
+   * - ``link_tx_packer``, ``link_tx_retry``, ``link_tx_ll_number``
      - ``kd_link_tx``
      - flit tiling and packer rules, efficiency with 1,024-byte messages, WRR shares, LL take latency,
        credit reports and their ties, short messages of one class behind a continued segment; NAK mid-window, NAK of the oldest flit at wrap, NAK during a replay, timeout replay,
        full window, DR1 and DR9 replays, the protocol-model counterexamples, x8 flits planned in two
        halves with the LL window, and six aborts in the cycle after a window decision whose message must be
-       sent first after the retrain
+       sent first after the retrain. In every ``link_tx`` test the message number of each LL descriptor
+       sent, in beat 0 and in the window, must equal the testbench's own count: one number per message
+       taken, from 0 at ``init`` or reset and kept through retrains, where a message in a flit whose last
+       beat the abort stopped is lost with its number and a held window message keeps its own.
+       ``link_tx_ll_number`` offers a message at every chance through replays, eight retrains at x8
+       (four of them holding a window message), a switch to x16 with a retrain there, the wrap with 65535
+       in beat 0 and 0 in the window of one flit, a link-down that drops a held message (one
+       ``o_ll_drop``), and a reset, and each of its three links must start from 0.
+       ``link_tx_wrr_bound_stall`` sends more than 65,536 messages at x16 on seeds 1 to 3, so the wrap is
+       also checked in beat 0 alone
    * - ``link_rx_unpack``, ``link_rx_msgbuf``, ``link_rx_repeat``, ``link_rx_quick_up``,
        ``link_rx_ll_number``, ``link_rx_ll_reorder``, ``link_rx_stale_up``, ``link_rx_win_lookalike``
      - ``kd_link_rx``
