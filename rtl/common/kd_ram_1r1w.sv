@@ -2,7 +2,7 @@
 module kd_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64,
-    parameter bit WRITE_ON_FALL = 1'b0,  // launch the macro write port on the falling edge
+    parameter bit WRITE_ON_FALL = 1'b0,  // launch the macro write address and data on the falling edge
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,
@@ -29,32 +29,27 @@ module kd_ram_1r1w #(
   logic [RSW-1:0] rd_row_r;
   logic [TAW-1:0] wr_tile_addr;
   logic [TAW-1:0] rd_tile_addr;
-  logic wr_en_m;
   logic [AW-1:0] wr_addr_m;
   logic [WIDTH-1:0] wr_data_m;
 
   // WRITE LAUNCH
-  // A write port fed from registers or ports with little logic is launched on the falling edge, because the
-  // 50 ps hold time of every macro write pin would otherwise take a chain of hold buffers per bit. The write
-  // still lands on the next rising edge, but the logic in front of the port gets half a period, so a port
-  // behind deep logic keeps the rising edge. wr_en_r has no reset, since it follows i_wr_en every cycle and
-  // the users hold i_wr_en low in reset.
+  // The write address and data of a port fed through little logic are launched on the falling edge, because
+  // the 50 ps hold time of every macro write pin would otherwise take a chain of hold buffers per bit. The
+  // write still lands on the next rising edge, but that logic gets half a period, so a port behind deep logic
+  // keeps the rising edge. The write enable always comes straight from the rising edge: it is one net per
+  // tile, which hold repair delays cheaply, and it is the latest signal of most users.
   if (WRITE_ON_FALL) begin : g_fall
-    logic wr_en_r;
     logic [AW-1:0] wr_addr_r;
     logic [WIDTH-1:0] wr_data_r;
 
     always_ff @(negedge i_clk) begin
-      wr_en_r   <= i_wr_en;
       wr_addr_r <= i_wr_addr;
       wr_data_r <= i_wr_data;
     end
 
-    assign wr_en_m   = wr_en_r;
     assign wr_addr_m = wr_addr_r;
     assign wr_data_m = wr_data_r;
   end else begin : g_rise
-    assign wr_en_m   = i_wr_en;
     assign wr_addr_m = i_wr_addr;
     assign wr_data_m = i_wr_data;
   end
@@ -83,7 +78,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_en_m & wr_sel),
+            .wen_in   (i_wr_en & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
@@ -95,7 +90,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_en_m & wr_sel),
+            .wen_in   (i_wr_en & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
@@ -107,7 +102,7 @@ module kd_ram_1r1w #(
             .ren_in   (i_rd_en & rd_sel),
             .raddr_in (rd_tile_addr),
             .rdata_out(rd_tile[r][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_en_m & wr_sel),
+            .wen_in   (i_wr_en & wr_sel),
             .waddr_in (wr_tile_addr),
             .wdata_in (wr_data_pad[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})

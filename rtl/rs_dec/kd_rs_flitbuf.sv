@@ -93,8 +93,7 @@ module kd_rs_flitbuf
   // Error list of each flit, read with its first beat and held for the other three
   kd_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(ERRS_W),
-      .WRITE_ON_FALL(1'b1)
+      .WIDTH(ERRS_W)
   ) u_errs_ram (
       .i_clk    (i_clk),
       .i_wr_en  (errs_wr_en),
