@@ -4,6 +4,7 @@ SEED      ?= 1
 PHY_DLY   ?= 8
 UNIT      ?= kd_adapter
 FROM      ?=
+INST      ?=
 NETSIM_BLOCKS ?= 0
 JOBS      ?= $(shell nproc)
 BUILD_JOBS ?= $(JOBS)
@@ -16,7 +17,7 @@ PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab model formal synth pnr gatesim gatesim_cells netsim mutants clean
+.PHONY: all lint test coverage elab model formal synth budget pnr gatesim gatesim_cells netsim mutants clean
 
 all: lint test elab
 
@@ -45,6 +46,10 @@ formal:
 # With FROM=<module>, the instance of UNIT in the netlist of make synth UNIT=<module> is timed alone
 synth:
 	bash syn/run_synth.sh $(UNIT) $(FROM)
+
+# Needs the netlist of make synth UNIT=$(FROM); INST is the instance path of the sub-module in it
+budget:
+	bash syn/run_budget.sh $(FROM) $(INST)
 
 pnr:
 	bash syn/run_pnr.sh $(UNIT)

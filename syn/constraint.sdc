@@ -20,3 +20,16 @@ set_input_delay -max $io_max -clock core_clock -reference_pin $reference $inputs
 set_input_delay -min $io_min_in -clock core_clock -reference_pin $reference $inputs
 set_output_delay -max $io_max -clock core_clock -reference_pin $reference [all_outputs]
 set_output_delay -min $io_min_out -clock core_clock -reference_pin $reference [all_outputs]
+
+# UNIT BUDGETS
+# A sub-module laid out alone whose port faces logic of its parent, not a register, takes the delay that the
+# synthesis of the parent gives that port (make budget), rounded up to 5 ps, in place of 30% of the period.
+set unit [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+switch -- $unit {
+  kd_rs_enc {
+    # The CRC symbols come through the CRC logic of kd_tx_fec (1,287.1 ps), and the parity passes only the
+    # insertion select before the output register of kd_tx_fec (112.4 ps)
+    set_input_delay -max 1290 -clock core_clock -reference_pin $reference [get_ports {i_crc_symbols*}]
+    set_output_delay -max 115 -clock core_clock -reference_pin $reference [get_ports {o_parity*}]
+  }
+}
