@@ -24,7 +24,10 @@ set_output_delay -min $io_min_out -clock core_clock -reference_pin $reference [a
 # UNIT BUDGETS
 # A sub-module laid out alone whose port faces logic of its parent, not a register, takes the delay that the
 # synthesis of the parent gives that port (make budget), rounded up to 5 ps, in place of 30% of the period.
-set unit [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+set unit ""
+foreach name {DESIGN_NAME KD_TOP} {
+  if {$unit eq "" && [info exists ::env($name)]} { set unit $::env($name) }
+}
 switch -- $unit {
   kd_rs_enc {
     # The CRC symbols come through the CRC logic of kd_tx_fec (1,287.1 ps), and the parity passes only the
