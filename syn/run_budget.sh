@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Port budgets of instance $2 in the netlist of make synth UNIT=$1, at the slow corner
+# Port budgets of the instances $2 (space-separated paths) in the netlist of make synth UNIT=$1, at the slow corner
 set -euo pipefail
 from=$1
 inst=$2
@@ -11,8 +11,8 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_N
 libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 [ -n "$libs" ] || { echo "no slow-corner libraries"; exit 1; }
 export TMPDIR=/tmp
-report=$root/build/synth/$from/budget_${inst//\//_}.rpt
+report=$root/build/synth/$from/budget.rpt
 KD_LIBS="$libs" KD_NETLIST=$netlist KD_TOP=$from KD_INST=$inst KD_ROOT=$root \
   sta -no_splash -exit "$root/syn/budget.tcl" > "$report" 2>&1
 grep -q "^budget " "$report" || { echo "budget report incomplete"; exit 1; }
-grep "^budget " "$report"
+grep "^instance \|^budget " "$report"
