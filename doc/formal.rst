@@ -501,16 +501,19 @@ Mutant proofs
 
 ``make mutants`` runs two further SymbiYosys proofs, kept in ``dv/mutants/proofs/``, that show mutant 21
 equivalent at the ``kd_rs_dec`` boundary. ``verification.rst`` describes how the mutant runner writes the
-mutated copy and runs them. Mutant 21 lets a BM stage of ``kd_rs_bm`` load its state whenever the tag in
-its input mux is active, where the design loads it only when the stage takes a codeword with errors.
+mutated copy and runs them. Mutant 21 lets a BM stage (``kd_rs_bm_stage``) load its state whenever the tag
+in its input mux is active, where the design loads it only when the stage takes a codeword with errors.
 
 Both harnesses are miters of two copies driven by the same inputs. Every register of the two copies is
 equal in the first cycle, as in one chip with or without the fault. Reset and every input are free, and
 ``i_valid`` may come in back-to-back cycles.
 
-- ``rs_bm_21`` compares ``kd_rs_bm`` with its mutated copy. It proves that ``o_valid`` and ``o_tag`` are
-  always equal, and that ``o_lambda``, ``o_omega``, ``o_len`` and ``o_len_ok`` are equal whenever ``o_valid``
-  is high and the tag is active. Its induction invariants state that each stage holds the same valid,
+- ``rs_bm_21`` compares two chains of four ``kd_rs_bm_stage``, one of them built from the mutated copy.
+  Each chain is connected as in ``kd_rs_bm``, with ``BYPASS`` set in stages 2 and 3, and both start from
+  the same free state, of which the initial state of ``kd_rs_bm`` is one case. It proves that the valid and
+  tag of the last stage are always equal, and that its state is equal whenever it is valid with an active
+  tag. ``kd_rs_bm`` forms ``o_lambda``, ``o_omega``, ``o_len`` and ``o_len_ok`` from that state and tag
+  alone, so they are equal too. Its induction invariants state that each stage holds the same valid,
   second-cycle and tag registers in both copies, and the same state while it holds an active codeword.
 - ``rs_solve_21`` compares two chains of ``kd_rs_chien`` and ``kd_rs_forney``. They receive the same valid
   and tag, and the second chain receives other free coefficients, length and ``len_ok`` whenever the input
@@ -523,12 +526,13 @@ outputs go to ``kd_rs_chien`` alone, with the tag activity cleared for flits tha
 solved. A codeword that is valid and active at the Chien input is therefore valid and active at the solver
 output, where ``rs_bm_21`` makes the result equal. ``rs_solve_21`` then makes every Forney output equal, and
 the logic after Forney is the same in both decoders. We read this step from ``kd_rs_dec.sv``; it is not
-machine-checked.
+machine-checked. Neither is the step from the chain of the harness to ``kd_rs_bm``, whose connections and
+output logic we read from ``kd_rs_bm.sv``.
 
 The solver does not show two copies of the BM iteration, or of the 64-position Chien evaluation, equal
 under a condition in reasonable time. Each harness therefore assumes that these functions are the same in
 both copies, so that equal operands give equal results. The operands are the stage source and its ``t8``
-bit in ``kd_rs_bm``, and the coefficients and the tag activity in the Chien evaluation. The ``function``
+bit in ``kd_rs_bm_stage``, and the coefficients and the tag activity in the Chien evaluation. The ``function``
 task of each proof checks that assumption. It holds every register of the two copies equal in every cycle,
 so that every operand value can occur, and asserts equal results. The ``equal`` tasks are k-induction of
 depth 2, and the ``function`` tasks are bounded checks of depth 2.

@@ -616,10 +616,10 @@ and the row fails when the proof does not close.
   4-bit lane number truncates to 0, adding to a count that does not exist) and mutant 30 (``setup`` in
   ``kd_regs``, which feeds only an assertion) are proved equivalent by eqy. The proof of row 26 takes about
   27 minutes with three eqy jobs, most of it in SymbiYosys on the 18 per-lane count partitions.
-- Mutant 21 (a BM stage of ``kd_rs_bm`` that loads its state whenever the tag in its input mux is
+- Mutant 21 (a BM stage, ``kd_rs_bm_stage``, that loads its state whenever the tag in its input mux is
   active) is proved equivalent at the ``kd_rs_dec`` boundary by two SymbiYosys proofs, described in
-  ``formal.rst``. One shows that the original and the mutated ``kd_rs_bm`` give the same valid and tag, and
-  the same result for every active codeword. The other shows that the Chien and Forney stages give the same
+  ``formal.rst``. One shows that four original and four mutated stages, chained as in ``kd_rs_bm``, give
+  the same valid and tag, and the same state for every active codeword. The other shows that the Chien and Forney stages give the same
   verdicts when their input differs only for inactive codewords. Both proofs together take about 7
   minutes.
 - Mutant 13 (one more pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a

@@ -37,6 +37,17 @@ package kd_rs_pkg;
 
   typedef rs_err_t [RS_T_MAX-1:0] rs_cw_errs_t;
 
+  // Berlekamp-Massey state of one codeword
+  localparam int unsigned RS_BM_PE_N = 3 * RS_T_MAX + 1;  // 25 processing elements
+  localparam int unsigned RS_BM_K_W = 6;
+
+  typedef struct packed {
+    logic [RS_BM_PE_N-1:0][7:0] delta;
+    logic [RS_BM_PE_N-1:0][7:0] theta;
+    gf_t                        gamma;
+    logic [RS_BM_K_W-1:0]       k;      // two's complement, r - 2L
+  } rs_bm_state_t;
+
   // TABLES
   function automatic logic [255:0][7:0] gen_exp_table();
     logic [255:0][7:0] table_v;
