@@ -547,23 +547,24 @@ depth 2, and the ``function`` tasks are bounded checks of depth 2.
    * - ``rs_bm_21``
      - ``equal``, ``function``
      - smtbmc bitwuzla
-     - 178, 27
+     - 147, 23
    * - ``rs_solve_21``
      - ``equal``, ``function``
      - smtbmc bitwuzla
-     - 391, 77
+     - 269, 75
 
-We took these times from ``scripts/mutants.py run --unit kd_rs_dec``, which runs the four tasks as separate
-``sby`` processes, two at a time, so the proof took about 7 minutes in all, at a load average of about 8 from
-other jobs. In an earlier run of the same harnesses, with the tasks of one file side by side and the mutant
-copies of the unit building beside them, the ``equal`` tasks took 432 and 477 seconds. The proofs have no
+We took these times from ``scripts/mutants.py prove 21`` with both ``.sby`` files and ``--jobs 1``, which
+ran the four tasks one after another in about 9 minutes, at a load average of about 14 from other jobs.
+``make mutants`` runs the same command with two tasks at a time. When ``kd_rs_bm`` was still one module, its harness took 178 and
+27 seconds in ``scripts/mutants.py run --unit kd_rs_dec``, two tasks at a time. The proofs have no
 simulation twin, because they compare the design with a planted fault.
 
 We checked that each proof can fail. With the mutated line replaced by a stage that loads only on its first
-cycle (``take_prev && src_tag.active``), ``rs_bm_21`` fails its induction on the state of stage 0. With the
-stage function of the mutated copy reduced to one iteration, its ``function`` task fails with a trace. With
-the second chain given other coefficients also for active codewords of the 8-parity mode, ``rs_solve_21``
-fails its induction on the Chien registers. A failed induction ends as UNKNOWN, which fails the row.
+cycle (``i_valid && src_tag.active``), ``rs_bm_21`` fails its induction on the state of stage 2. With the
+stage function of the mutated copy reduced to one iteration in stages 0 and 1, its ``function`` task fails
+with a trace at step 1. Both checks were run on the chains of ``kd_rs_bm_stage``. With the second chain
+given other coefficients also for active codewords of the 8-parity mode, ``rs_solve_21`` fails its
+induction on the Chien registers. A failed induction ends as UNKNOWN, which fails the row.
 
 Simulation
 ----------

@@ -619,9 +619,9 @@ and the row fails when the proof does not close.
 - Mutant 21 (a BM stage, ``kd_rs_bm_stage``, that loads its state whenever the tag in its input mux is
   active) is proved equivalent at the ``kd_rs_dec`` boundary by two SymbiYosys proofs, described in
   ``formal.rst``. One shows that four original and four mutated stages, chained as in ``kd_rs_bm``, give
-  the same valid and tag, and the same state for every active codeword. The other shows that the Chien and Forney stages give the same
-  verdicts when their input differs only for inactive codewords. Both proofs together take about 7
-  minutes.
+  the same valid and tag, and the same state for every active codeword. The other shows that the Chien
+  and Forney stages give the same verdicts when their input differs only for inactive codewords. Both
+  proofs together took about 9 minutes, one task at a time.
 - Mutant 13 (one more pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a
   beat, which the segment rules exclude) is waived.
 - Mutant 3 (in ``kd_rs_enc``) is waived. It changes only parity symbols 8 to 15 in the 8-parity and FEC-off
