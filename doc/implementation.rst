@@ -21,9 +21,10 @@ Running the flow
    * - ``make pnr UNIT=<module>``
      - ORFS from synthesis through detailed route, then the sign-off check below
      - ``build/pnr/<module>/``: ``flow.log``, ``check.rpt``, ORFS logs and reports
-   * - ``make pnr UNIT=<module>.<set>``
-     - the same for the module with the parameters that ``config.mk`` gives the set (``kd_rx_msgbuf.rreq``)
-     - ``build/pnr/<module>.<set>/``
+   * - ``make synth UNIT=<module>.<set>``, ``make pnr UNIT=<module>.<set>``
+     - the same for the module with the parameters that ``config.mk`` gives the set (``kd_rx_msgbuf.rreq``,
+       ``kd_rs_bm_stage.bypass``)
+     - ``build/synth/<module>.<set>/``, ``build/pnr/<module>.<set>/``
    * - ``make synth UNIT=<unit> FROM=<module>``
      - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``, or on
        that whole netlist when the two names are equal
@@ -120,6 +121,9 @@ Configuration
    * - ``VERILOG_TOP_PARAMS`` of ``kd_rx_msgbuf.rreq``
      - ``CLASS kd_pkg::CL_RREQ DEPTH 32``
      - the 32-line class buffer, passed to slang as ``-G``
+   * - ``VERILOG_TOP_PARAMS`` of ``kd_rs_bm_stage.bypass``
+     - ``BYPASS 1``
+     - stages 2 and 3 of ``kd_rs_bm``, passed to slang as ``-G``
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 20 ps, 20 ps
      - repairs run on estimated parasitics, the sign-off check on extracted ones

@@ -94,11 +94,16 @@ export PRE_GLOBAL_ROUTE_TCL  = $(KD_ROOT)/syn/hold_buffers.tcl
 endif
 
 # PARAMETER SETS
-# make pnr UNIT=<module>.<set> lays out the module with the parameters of one of its instances. The class
-# buffers of kd_link_rx hold 128 lines (the default, CL_WREQ) or 32 lines (CL_RREQ and CL_WRESP), and CLASS
-# sets only the constant that a fragment's class is compared with.
+# make synth and make pnr UNIT=<module>.<set> build the module with the parameters of one of its instances.
+# The class buffers of kd_link_rx hold 128 lines (the default, CL_WREQ) or 32 lines (CL_RREQ and CL_WRESP),
+# and CLASS sets only the constant that a fragment's class is compared with.
 ifeq ($(DESIGN_NICKNAME),kd_rx_msgbuf.rreq)
 export VERILOG_TOP_PARAMS = CLASS kd_pkg::CL_RREQ DEPTH 32
+endif
+
+# Stages 2 and 3 of kd_rs_bm pass 8-parity codewords unchanged and drop the slots that the fast path solved.
+ifeq ($(DESIGN_NICKNAME),kd_rs_bm_stage.bypass)
+export VERILOG_TOP_PARAMS = BYPASS 1
 endif
 
 export TNS_END_PERCENT   = 100
