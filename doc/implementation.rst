@@ -206,7 +206,10 @@ adds the separate take enable of the class queues, and the ``kd_link_rx`` row fr
 reads the joiner's slot tables a cycle ahead (below). On a shared machine ``kd_link_tx`` took 16 minutes
 and ``kd_link_rx`` 34 minutes of wall time with ``NUM_CORES=2``, with at most 1.0 and 1.6 GB resident, and
 the whole design 1 hour 20 minutes, 75 minutes of it in the Yosys step, with at most 3.7 GB resident in
-one process (``/usr/bin/time -v``).
+one process (``/usr/bin/time -v``). The rows of ``kd_rs_bm`` and its stage module are from commit 7848aa7.
+On commit ef3311b, where ``kd_rs_bm`` was one module, ``make synth UNIT=kd_rs_bm`` gave 76,787 cells,
+9,023.3 um2 and +419.4 ps with the same flip-flops, so the four stages kept apart by the hierarchy came out
+1,928 cells (2.5%) smaller.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +239,21 @@ one process (``/usr/bin/time -v``).
      - 924.7
      - +571.3
      - ``i_rst_n`` to ``o_pready`` (5)
+   * - ``kd_rs_bm``
+     - 74,859
+     - 8,912.5
+     - +476.4
+     - ``i_tag[1]`` to ``g_stage[0].u_stage/o_state[304]`` (20)
+   * - ``kd_rs_bm_stage``
+     - 18,391
+     - 2,200.0
+     - +479.8
+     - ``i_state[216]`` to ``o_state[302]`` (21)
+   * - ``kd_rs_bm_stage.bypass``
+     - 18,917
+     - 2,245.7
+     - +406.0
+     - ``i_state[9]`` to ``o_state[400]`` (25)
    * - ``kd_adapter`` (whole design)
      - 1,033,550 (236 macros)
      - 161,153.2
@@ -1261,17 +1279,30 @@ pins in slots, except four with their own settings in ``config.mk``: ``kd_stream
      - fail on commit 170c83e, clock buffer placement,
        and on f684096, hold buffer limit (below). Third
        attempt on 26ce012 not run.
-   * - ``kd_rs_bm``
-     - ``kd_rs_dec``
-     - 77,376
-     - 303
+   * - ``kd_rs_bm_stage``
+     - ``kd_rs_bm`` in ``kd_rs_dec``, stages 0 and 1
+     - 18,391
+     - 862
+     - not run
+   * - ``kd_rs_bm_stage.bypass``
+     - ``kd_rs_bm`` in ``kd_rs_dec``, stages 2 and 3
+     - 18,917
+     - 862
      - not run
 
-``kd_rs_bm`` is a single module of 77,376 cells, past the 40,000-cell limit, with no sub-module to split
-off. ``kd_flit_packer`` holds 29,182 cells of its own around ``kd_pack_plan`` and ``kd_credit_report``
-(83,752 in all), so its own logic could only be laid out apart with ``kd_pack_plan`` as a hard macro, which
-this flow does not build. Both are to be tried whole, as larger units, after the others, because the
-largest run so far held 16.5 GB on a machine of 23 GB that other jobs share.
+``kd_rs_bm`` (77,376 cells) is laid out by its stages. The four stages are instances of ``kd_rs_bm_stage``,
+each of which runs two BM iterations on the codeword it holds. Stages 0 and 1 solve every codeword.
+Stages 2 and 3 are built with ``BYPASS`` set, so they pass 8-parity codewords unchanged and stop loading
+flits that the fast path has solved. One layout of each parameter set stands for two stages. The cells of
+these two rows are from ``make synth UNIT=kd_rs_bm_stage`` and ``make synth UNIT=kd_rs_bm_stage.bypass``
+on commit 7848aa7, not from the whole-design run. The initial state and the selection of the result stay in
+``kd_rs_bm`` (243 cells in ``make synth UNIT=kd_rs_bm``), so they are timed only in synthesis, like the glue
+of the other split units.
+
+``kd_flit_packer`` holds 29,182 cells of its own around ``kd_pack_plan`` and ``kd_credit_report`` (83,752
+in all), so its own logic could only be laid out apart with ``kd_pack_plan`` as a hard macro, which this
+flow does not build. It is to be tried whole, as a larger unit, after the others, because the largest run
+so far held 16.5 GB on a machine of 23 GB that other jobs share.
 
 The class buffers differ only in depth and in the constant their fragment class is compared with, so one
 buffer of each depth stands for all eight: ``kd_rx_msgbuf`` with its defaults (``CL_WREQ``, 128 lines) and

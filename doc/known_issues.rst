@@ -96,9 +96,10 @@ Failing tests and missed targets
        inputs through the slot tables and the CRC compare to its second verdict outputs, and its detailed
        routing was ended by the kernel for lack of memory. The joiner now reads its slot tables a cycle
        ahead, so only the compare and the reason select remain on that path, and it has not been laid out
-       since. ``kd_rs_bm`` (77,376 cells) and the whole ``kd_flit_packer`` (83,752 cells) are past the
-       size of a unit and have not been laid out. ``kd_lane_rx`` and ``kd_lane_tx`` were in detailed
-       routing when they were stopped. The other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``,
+       since. The whole ``kd_flit_packer`` (83,752 cells) is past the size of a unit and has not been laid
+       out. ``kd_rs_bm`` (77,376 cells) is to be laid out as its stage module, ``kd_rs_bm_stage``, in two
+       parameter sets, neither of which has been laid out yet. ``kd_lane_rx`` and ``kd_lane_tx`` were in
+       detailed routing when they were stopped. The other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``,
        ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists them with their
        state).
    * - Formal and model run times

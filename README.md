@@ -206,8 +206,9 @@ on commit 170c83e missed setup after clock tree synthesis and was ended by the k
 detailed routing; the joiner now reads its slot tables a cycle ahead and has not been laid out since.
 `kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
 routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
-with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) and the whole
-`kd_flit_packer` (83,752 cells) are past the size of a unit and have not been laid out. The other
+with 2,887 violations at 80% of its first iteration). The whole `kd_flit_packer` (83,752 cells) is past
+the size of a unit and has not been laid out. `kd_rs_bm` (77,376 cells) is to be laid out as its stage
+module, `kd_rs_bm_stage`, in two parameter sets, neither of which has been laid out yet. The other
 sub-modules have not been laid out yet. The LL window at x8 changed `kd_ll_port` after its layout, which
 has not passed again on the current RTL.
 
