@@ -555,9 +555,10 @@ depth 2, and the ``function`` tasks are bounded checks of depth 2.
 
 We took these times from ``scripts/mutants.py prove 21`` with both ``.sby`` files and ``--jobs 1``, which
 ran the four tasks one after another in about 9 minutes, at a load average of about 14 from other jobs.
-``make mutants`` runs the same command with two tasks at a time. When ``kd_rs_bm`` was still one module, its harness took 178 and
-27 seconds in ``scripts/mutants.py run --unit kd_rs_dec``, two tasks at a time. The proofs have no
-simulation twin, because they compare the design with a planted fault.
+``make mutants`` runs the same command with two tasks at a time. Run that way, by ``scripts/mutants.py run
+--unit kd_rs_dec`` on the same RTL, the tasks took 217, 35, 368 and 92 seconds at a load average of about
+16. When ``kd_rs_bm`` was still one module, its harness took 178 and 27 seconds in the same kind of run.
+The proofs have no simulation twin, because they compare the design with a planted fault.
 
 We checked that each proof can fail. With the mutated line replaced by a stage that loads only on its first
 cycle (``i_valid && src_tag.active``), ``rs_bm_21`` fails its induction on the state of stage 2. With the
