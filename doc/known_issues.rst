@@ -85,10 +85,10 @@ Failing tests and missed targets
        inputs through the slot tables and the CRC compare to its second verdict outputs, and its detailed
        routing was ended by the kernel for lack of memory. The joiner now reads its slot tables a cycle
        ahead, so only the compare and the reason select remain on that path, and it has not been laid out
-       since. ``kd_rs_bm`` (77,376 cells) is past the size of a unit and has not been laid out.
-       ``kd_flit_packer`` is to be laid out by its sub-modules, and its new ``kd_pack_slot`` and
-       ``kd_pack_assembly`` have not been laid out yet. ``kd_lane_rx`` and ``kd_lane_tx`` were in detailed
-       routing when they were stopped. The other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``,
+       since. ``kd_rs_bm`` (77,376 cells) is to be laid out as its stage module, ``kd_rs_bm_stage``, in two
+       parameter sets, neither of which has been laid out yet. ``kd_flit_packer`` is to be laid out by its
+       sub-modules, and its new ``kd_pack_slot`` and ``kd_pack_assembly`` have not been laid out yet.
+       ``kd_lane_rx`` and ``kd_lane_tx`` were in detailed routing when they were stopped. The other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``,
        ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists them with their
        state).
    * - Formal and model run times

@@ -208,9 +208,9 @@ on commit 170c83e missed setup after clock tree synthesis and was ended by the k
 detailed routing; the joiner now reads its slot tables a cycle ahead and has not been laid out since.
 `kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
 routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
-with 2,887 violations at 80% of its first iteration). `kd_rs_bm` (77,376 cells) is past the size of a unit
-and has not been laid out. `kd_flit_packer` is to be laid out by its sub-modules `kd_pack_slot`, `kd_pack_assembly`,
-`kd_pack_plan` and `kd_credit_report`, of which only `kd_credit_report` has been laid out so far. The other
+with 2,887 violations at 80% of its first iteration). `kd_rs_bm` is to be laid out as its stage module,
+`kd_rs_bm_stage`, in two parameter sets. `kd_flit_packer` is to be laid out by its sub-modules `kd_pack_slot`,
+`kd_pack_assembly`, `kd_pack_plan` and `kd_credit_report`, of which only `kd_credit_report` has been laid out so far. The other
 sub-modules have not been laid out yet. The LL window at x8 changed `kd_ll_port` after its layout, which
 has not passed again on the current RTL.
 
