@@ -288,10 +288,10 @@ On commit ef3311b, where ``kd_rs_bm`` was one module, ``make synth UNIT=kd_rs_bm
      - +406.0
      - ``i_state[9]`` to ``o_state[400]`` (25)
    * - ``kd_adapter`` (whole design)
-     - 1,033,550 (236 macros)
-     - 161,153.2
-     - -48.6
-     - ``u_link_rx.u_crc_fix/o_slot[1]`` to ``o_llv_index[1]`` (31)
+     - 1,047,874 (236 macros)
+     - 164,238.4
+     - +200.4
+     - ``u_rs_dec/g_fast[1].u_fast/c_log_y2_r[1]`` to ``u_rs_dec/u_flitbuf/short_r[2]`` (33)
 
 On commit 170c83e ``kd_link_tx`` missed the clock by 24.3 ps (216,193 cells, 39,495.2 um2) at bit 5 of
 ``rem0_r`` in class queues 3, 1 and 2 (32 levels). Those paths started at ``i_ll_valid`` with its port delay
@@ -350,50 +350,70 @@ decoder:
    * - ``u_forney``
      - +1,081.8
 
-For the whole design the same report gives, per unit instance:
+For the whole design the same report gives, per unit instance, on commit 5267e2e and, for comparison, on
+commit 170c83e:
 
 .. list-table::
    :header-rows: 1
 
    * - instance of ``kd_adapter``
-     - worst slack (ps)
+     - worst slack on 5267e2e (ps)
+     - worst slack on 170c83e (ps)
+   * - ``u_rs_dec``
+     - +200.4
+     - +92.4
    * - outputs and registers of the top level
+     - +220.2
      - -48.6
    * - ``u_regs``
+     - +286.7
      - +60.9
-   * - ``u_rs_dec``
-     - +92.4
    * - ``u_link_tx``
+     - +318.7
      - +238.0
-   * - ``u_ll_port``
-     - +366.0
    * - ``u_link_rx``
      - +503.0
+     - +503.0
    * - ``u_tx_fec``
+     - +545.7
      - +548.4
    * - ``u_axi_bridge``
+     - +620.5
      - +651.0
    * - ``u_lane``
+     - +729.8
      - +810.1
+   * - ``u_ll_port``
+     - +834.1
+     - +366.0
    * - ``u_train``
+     - +955.8
      - +960.1
    * - ``u_stream``
      - +1,101.7
+     - +1,101.7
+
+The run on commit 5267e2e meets setup with +200.4 ps and took 53 minutes, with at most 3.8 GB resident.
+Its worst paths run from a log register of fast path 1 through the status arbiter of the decoder to the
+short flit mask of the flit buffer (33 levels). An earlier run on commit 7eb534c, with the write address,
+data and enable of the decoder's error list RAM and of the transmit class queues launched on the falling
+edge, missed by 603.1 ps at the error list RAM, whose whole write port comes from the fast path through
+the status logic, and by 111.2 ps at the write enables of the class queues (1,048,640 cells). The unit
+runs of those modules had not shown this, because their inputs carry the port delay of 30% of the period
+while the logic in front of them takes more (``make budget`` below). The error list RAM now launches on
+the rising edge, and every wrapper launches its write enable on the rising edge.
 
 Synthesis flattened the glue of ``kd_link_tx`` into the top level and kept its eight ``kd_tx_msgq``,
 ``kd_flit_packer`` and ``kd_retry``. Together they hold 221,280 cells (144 macros) and 39,890.3 um2. Those
 figures come from the whole design and not from a synthesis of the unit alone.
 
-The design misses the clock by 48.6 ps at 14 endpoints (-191.0 ps in all), every one an output of the LL
-verdict lanes: ``o_llv_index`` (-12.9 to -48.6 ps), ``o_llv_tag`` (-6.2 to -6.8 ps) and ``o_llv2_reason``
-(-3.1 and -5.5 ps). The worst paths start at bit 1 of the slot register of ``u_link_rx.u_crc_fix``
-(``o_slot``), which selects the entry of the joiner's slot tables for the CRC term of the cycle. Synthesis
-drives that bit through a chain of 21 buffers, each driving up to ten loads, so the last table read sees it
-1,167 ps after the clock. The verdict logic of ``kd_ll_join`` and the verdict select of ``kd_ll_port`` then
-take 290 ps, against the 1,408.1 ps that the output delay of 624.9 ps leaves. The same chain limits
-``u_regs`` (+60.9 ps, into the LL poison counter) and ``u_ll_port`` (+366.0 ps). On commit 1d72e96 the
-registers and outputs of the top level had +372.8 ps. The LL window at x8 has since added the window
-words, the second verdict and their reads to the same tables.
+On commit 170c83e the design missed the clock by 48.6 ps at 14 endpoints (-191.0 ps in all), every one an
+output of the LL verdict lanes: ``o_llv_index`` (-12.9 to -48.6 ps), ``o_llv_tag`` (-6.2 to -6.8 ps) and
+``o_llv2_reason`` (-3.1 and -5.5 ps). The worst paths started at bit 1 of the slot register of
+``u_link_rx.u_crc_fix`` (``o_slot``), which selected the entry of the joiner's slot tables for the CRC term
+of the cycle. Synthesis drove that bit through a chain of 21 buffers, each driving up to ten loads, so the
+last table read saw it 1,167 ps after the clock. The verdict logic of ``kd_ll_join`` and the verdict select
+of ``kd_ll_port`` then took 290 ps, against the 1,408.1 ps that the output delay of 624.9 ps leaves.
 
 The verdicts leave ``kd_ll_join`` and ``kd_ll_port`` without a register, because at x16 the 10 cycles from
 the last beat to the verdict are all in use (``architecture.rst``). The fix therefore belongs to the
@@ -401,10 +421,10 @@ select. Since commit 7e733b2 ``kd_crc_fix`` gives the joiner the slot of the nex
 ``stage1_slot_r``, and the joiner reads the whole table entry of that slot into a register, so the verdict
 logic starts from registers. We chose this over a one-hot or copied select because it takes the table
 reads out of the verdict cycle altogether, where a one-hot select bit would still drive the 147 bits of
-its slot's entry. The register holds those 147 bits, and the unit grew by 2,797 cells and 275.8 um2. The whole design has not been synthesized again on that commit, so the miss above is
-still listed in ``known_issues.rst``. No timing exception is taken.
+its slot's entry. The register holds those 147 bits, and the unit grew by 2,797 cells and 275.8 um2. On
+commit 5267e2e the outputs of the top level have +220.2 ps. No timing exception is taken.
 
-The worst endpoint of ``u_rs_dec`` has +92.4 ps, from the log register ``c_log_y1_r`` of fast path 0
+The figures of the next paragraph are from the run on commit 170c83e. The worst endpoint of ``u_rs_dec`` has +92.4 ps, from the log register ``c_log_y1_r`` of fast path 0
 through the status arbiter to the short flit mask of the flit buffer (``short_r``). On commit 1d72e96 the
 decoder held the worst path of the design at +46.5 ps, from ``c_log_sigma_r`` to the solved mask
 (``solved_r``, 35 levels), and in the run on commit 376249f its worst endpoint had +432.0 ps, before the
@@ -510,11 +530,12 @@ gained 13,715 cells, because the gates of the class buffers grew by about 11,900
 Area
 ----
 
-The two tables of this section are from ``make synth UNIT=kd_adapter`` on the RTL of commit 170c83e, the
-run of the table above. They come from its ``synth_stat.txt``, which counts the cells of each module of the
-hierarchical netlist without those of the modules below it. The breakdown of the receive link layer further down is
-from the same run. That of the packer is from the run on commit 376249f and its register names, and was not
-redone.
+The two tables of this section are from ``make synth UNIT=kd_adapter`` on the RTL of commit 5267e2e. They
+come from its ``synth_stat.txt``, which counts the cells of each module of the hierarchical netlist without
+those of the modules below it. That commit has the packer split into ``kd_pack_slot`` and
+``kd_pack_assembly`` but not yet the split of ``kd_rs_bm`` into stages, which an eqy proof shows to be the
+same logic. The breakdown of the receive link layer further down is from the run on commit 170c83e, and
+that of the packer from the run on commit 376249f and its register names. Neither was redone.
 Areas are in um2 at the slow corner, before placement, so they leave out clock tree, hold and repair
 buffers. Macros are counted as cells, and their area is in the row of the RAM wrapper that holds them.
 
@@ -526,37 +547,37 @@ buffers. Macros are counted as cells, and their area is in the row of the RAM wr
      - area (um2)
      - share of the design
    * - ``u_link_rx``
-     - 381,331 (78)
-     - 63,637.7
-     - 39.5%
+     - 382,592 (78)
+     - 63,803.1
+     - 38.8%
    * - ``u_link_tx``
-     - 221,280 (144)
-     - 39,890.3
-     - 24.8%
+     - 232,845 (144)
+     - 42,498.7
+     - 25.9%
    * - ``u_rs_dec``
-     - 209,440 (14)
-     - 28,152.9
-     - 17.5%
+     - 210,811 (14)
+     - 28,437.6
+     - 17.3%
    * - ``u_axi_bridge``
-     - 79,381
-     - 9,913.0
-     - 6.2%
+     - 79,431
+     - 9,932.5
+     - 6.0%
    * - ``u_lane``
-     - 60,687
-     - 7,870.8
-     - 4.9%
+     - 60,879
+     - 7,868.9
+     - 4.8%
    * - ``u_tx_fec``
-     - 39,940
-     - 5,946.1
-     - 3.7%
+     - 39,902
+     - 5,966.4
+     - 3.6%
    * - ``u_stream``
      - 16,185
      - 2,063.6
      - 1.3%
    * - ``u_train``
-     - 11,346
-     - 1,566.9
-     - 1.0%
+     - 11,269
+     - 1,555.8
+     - 0.9%
    * - ``u_ll_port``
      - 7,297
      - 1,131.9
@@ -570,16 +591,17 @@ buffers. Macros are counted as cells, and their area is in the row of the RAM wr
      - 51.9
      - 0.0%
    * - whole design
-     - 1,033,550 (236)
-     - 161,153.2
+     - 1,047,874 (236)
+     - 164,238.4
      - 100%
 
-The 236 macros take 34,119.0 um2 (21.2%) at the areas of their Liberty files: 54 ``fakeregfile_128x64``
+The 236 macros take 34,130.7 um2 (20.8%) at the areas of their Liberty files: 54 ``fakeregfile_128x64``
 and 24 ``fakeregfile_32x46`` in the receive class buffers, 128 ``fakeregfile_32x46`` in the transmit class
 queues and 16 ``fakeregfile_128x64`` in the replay buffer, and 8 ``fakeregfile_64x64`` and 6
-``fakeregfile_32x46`` in the decoder. The 78,431 flip-flops take 28,588.1 um2 (17.7%). Every one is a
-``DFFHQx4`` of 0.3645 um2, more than three times a two-input gate. The runs on commits 376249f and 1d72e96
-had 83,460 and 75,148 flip-flops.
+``fakeregfile_32x46`` in the decoder. The 84,327 flip-flops take 30,737.2 um2 (18.7%). Every one is a
+``DFFHQx4`` or, for the 5,646 falling-edge write registers of the register file wrappers, a ``DFFLQx4``,
+both of 0.3645 um2, more than three times a two-input gate. The runs on commits 376249f, 1d72e96 and
+170c83e had 83,460, 75,148 and 78,431 flip-flops.
 
 Every module of the netlist, largest total area first:
 
@@ -593,24 +615,24 @@ Every module of the netlist, largest total area first:
      - share of the design
    * - ``kd_ram_1r1w``
      - 139
-     - 3 to 1,163 (1 to 16 macros)
-     - 82.5 to 4,514.5
-     - 21.2%
+     - 8 to 1,683 (1 to 16 macros)
+     - 95.6 to 4,704.1
+     - 22.1%
    * - ``kd_rx_msgbuf``
      - 8
      - 31,095 to 33,687
      - 3,854.4 to 4,032.6
-     - 19.6%
+     - 19.3%
    * - ``kd_tx_msgq``
      - 8
-     - 16,046 to 16,252
-     - 1,713.3 to 1,728.5
-     - 8.5%
+     - 16,600 to 16,814
+     - 1,771.2 to 1,791.2
+     - 8.7%
    * - ``kd_rs_bm``
      - 1
      - 77,376
      - 9,082.3
-     - 5.6%
+     - 5.5%
    * - ``kd_fifo``
      - 3
      - 5,059 to 20,272
@@ -618,68 +640,68 @@ Every module of the netlist, largest total area first:
      - 2.7%
    * - ``kd_rs_fast``
      - 2
-     - 18,288 to 18,329
-     - 2,066.9 to 2,068.5
+     - 18,421 to 18,927
+     - 2,082.4 to 2,127.3
      - 2.6%
    * - ``kd_rs_enc``
      - 2
-     - 13,517 to 13,581
-     - 2,009.1 to 2,037.6
+     - 13,516 to 13,544
+     - 2,024.6 to 2,042.4
      - 2.5%
    * - ``kd_rs_chien``
      - 1
      - 27,995
      - 3,700.3
      - 2.3%
-   * - ``kd_flit_packer``
-     - 1
-     - 29,223
-     - 3,680.6
-     - 2.3%
    * - ``kd_rx_unpack``
      - 1
      - 28,648
      - 3,481.1
-     - 2.2%
+     - 2.1%
+   * - ``kd_pack_assembly``
+     - 1
+     - 26,110
+     - 3,358.7
+     - 2.0%
    * - ``kd_axi_otab``
      - 2
      - 12,928 to 13,293
      - 1,636.9 to 1,668.2
-     - 2.1%
+     - 2.0%
+   * - ``kd_pack_beat``
+     - 2
+     - 14,825 to 15,061
+     - 1,545.8 to 1,571.7
+     - 1.9%
    * - ``kd_crc32_beat``
      - 2
      - 10,593
      - 1,549.2
      - 1.9%
+   * - ``kd_ll_join``
+     - 1
+     - 24,916
+     - 3,059.6
+     - 1.9%
    * - ``kd_rs_forney``
      - 1
-     - 26,620
-     - 3,069.0
-     - 1.9%
-   * - ``kd_pack_beat``
-     - 2
-     - 14,194 to 14,679
-     - 1,481.9 to 1,536.6
+     - 26,487
+     - 3,059.2
      - 1.9%
    * - ``kd_pack_plan``
      - 1
-     - 21,261
-     - 2,967.9
+     - 21,642
+     - 3,022.9
      - 1.8%
    * - ``kd_crc_fix``
      - 1
-     - 25,894
-     - 2,922.1
-     - 1.8%
-   * - ``kd_ll_join``
-     - 1
-     - 23,799
-     - 2,920.6
+     - 26,038
+     - 2,948.5
      - 1.8%
    * - ``kd_rs_syndrome``
      - 1
-     - 17,539
-     - 2,787.6
+     - 17,762
+     - 2,820.4
      - 1.7%
    * - ``kd_axi_unpack``
      - 2
@@ -688,13 +710,13 @@ Every module of the netlist, largest total area first:
      - 1.6%
    * - ``kd_deskew``
      - 1
-     - 14,339
-     - 2,557.1
+     - 14,479
+     - 2,571.4
      - 1.6%
    * - ``kd_lane_rx``
      - 1
-     - 21,588
-     - 2,468.5
+     - 21,620
+     - 2,445.6
      - 1.5%
    * - ``kd_axi_pack``
      - 2
@@ -708,13 +730,13 @@ Every module of the netlist, largest total area first:
      - 1.3%
    * - ``kd_rs_flitbuf``
      - 1
-     - 11,897
-     - 1,530.8
+     - 11,907
+     - 1,533.3
      - 0.9%
    * - ``kd_rs_dec``
      - 1
-     - 11,379
-     - 1,518.5
+     - 11,401
+     - 1,514.4
      - 0.9%
    * - ``kd_rx_order``
      - 1
@@ -738,18 +760,18 @@ Every module of the netlist, largest total area first:
      - 0.6%
    * - ``kd_axi_sub``
      - 1
-     - 6,088
-     - 814.4
+     - 6,138
+     - 833.9
      - 0.5%
    * - ``kd_pack_offer``
      - 1
-     - 6,431
-     - 759.4
+     - 6,821
+     - 794.5
      - 0.5%
    * - ``kd_lane_err``
      - 1
-     - 5,825
-     - 710.2
+     - 5,845
+     - 716.8
      - 0.4%
    * - ``kd_stream``
      - 1
@@ -758,13 +780,13 @@ Every module of the netlist, largest total area first:
      - 0.3%
    * - ``kd_train_repair``
      - 1
-     - 3,728
-     - 504.9
+     - 3,573
+     - 486.6
      - 0.3%
    * - ``kd_train_lanes``
      - 1
-     - 3,620
-     - 463.8
+     - 3,689
+     - 469.3
      - 0.3%
    * - ``kd_retry``
      - 1
@@ -773,9 +795,14 @@ Every module of the netlist, largest total area first:
      - 0.3%
    * - ``kd_sideband``
      - 1
-     - 2,645
-     - 414.6
+     - 2,654
+     - 416.3
      - 0.3%
+   * - ``kd_pack_slot``
+     - 1
+     - 3,562
+     - 392.0
+     - 0.2%
    * - ``kd_tx_fec``
      - 1
      - 2,249

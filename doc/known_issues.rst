@@ -46,19 +46,6 @@ Failing tests and missed targets
        other classes then take fill turns of a quantum each, so a class that joins waits for the fill
        turns of the others (55 slots allowed). Before the fill turn they took one segment each in
        rotation, and the same case measured 30 slots.
-   * - Setup of the whole design
-     - ``make synth UNIT=kd_adapter`` on commit 170c83e misses the clock by 48.6 ps at 14 endpoints, the
-       outputs ``o_llv_index``, ``o_llv_tag`` and ``o_llv2_reason`` of the LL verdict lanes (-191.0 ps in
-       all, 1,033,550 cells, 161,153.2 um2). Each path starts at bit 1 of the slot register ``o_slot`` of
-       ``u_link_rx.u_crc_fix``, which selects the slot table entries of ``kd_ll_join``. Synthesis buffers
-       that bit through a chain of 21 buffers before the table reads, and the verdict then passes the
-       joiner and the verdict select of ``kd_ll_port`` without a register, because the verdict budget is
-       used in full at x16. The worst path has 31 levels. Commit 7e733b2 fixes the select in the RTL: the
-       joiner takes the slot of the next term a cycle early from ``kd_crc_fix`` and reads its table entry
-       into a register, so the verdict logic starts from registers. ``make synth UNIT=kd_link_rx`` on that
-       commit gives +135.8 ps (from the entry register to ``o_vd2_reason[0]``, 20 levels), against +5.2 ps
-       on commit 170c83e. The whole design has not been synthesized again, so the miss stays listed until
-       ``make synth UNIT=kd_adapter`` has been run on the fix. No timing exception is taken.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
        register files, 40,724.9 um2). Its timing before placement shows -17.4 ps of hold slack on a

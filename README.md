@@ -144,12 +144,11 @@ commit ef98b89, which adds the fill turn of the WRR (228,811 cells). `kd_link_rx
 meets timing with +5.2 ps, and with +135.8 ps on commit 7e733b2, where the LL joiner reads its slot
 tables a cycle ahead. `kd_lane` was not repeated after the
 change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole design was synthesized on
-commit 170c83e (`make synth UNIT=kd_adapter`), with the LL window at x8, the WRR debt limit and the refusal
-of flits of the previous link: 1,033,550 cells with 236 register files and 161,153.2 um2. It misses the
-clock by 48.6 ps, a known issue. The worst path runs from the slot register of the CRC correction
-(`u_link_rx.u_crc_fix`) through the slot table reads of the LL joiner and the verdict select of the LL port
-to the output `o_llv_index` (31 levels). Its area per module and the cuts we propose are in
-`doc/implementation.rst`.
+commit 5267e2e (`make synth UNIT=kd_adapter`): 1,047,874 cells with 236 register files and 164,238.4 um2,
+meeting the clock with +200.4 ps before placement. The worst path runs from a log register of the decoder's
+fast path through its status arbiter to the short flit mask of the flit buffer (33 levels). The run on
+commit 170c83e had missed by 48.6 ps on the LL verdict outputs, which the early slot table read of the LL
+joiner fixed. Its area per module and the cuts we propose are in `doc/implementation.rst`.
 `kd_rs_dec` alone gave +115.3 ps on commit
 170c83e and +7.6 ps on commit 45a2fe0, which holds back a status for a cycle after a two-pass status. Both
 worst paths run from a log register of fast path 1 to the short flit mask of the flit buffer (37 and 36
@@ -172,7 +171,7 @@ loss lies in the mapping of the fast path itself, whose RTL did not change.
 | `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
 | `kd_regs` | | 6,333 | +571 ps |
-| whole design, `kd_adapter` | 1,005,386 (+46.5 ps, commit 1d72e96) | 1,033,550 and 236 register files (commit 170c83e) | -48.6 ps (`o_llv_index` paths) |
+| whole design, `kd_adapter` | 1,033,550 and 236 register files (-48.6 ps, `o_llv_index` paths, commit 170c83e) | 1,047,874 and 236 register files (commit 5267e2e) | +200.4 ps |
 
 Layout (`make pnr UNIT=<unit>`, stock OpenROAD flow through routing) takes every unit of up to about 60,000
 cells whole (`kd_regs`, `kd_ll_port`, `kd_train`, `kd_stream`, `kd_tx_fec`) and `kd_lane`, `kd_axi_bridge`,
