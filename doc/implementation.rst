@@ -155,6 +155,46 @@ Constraints
 
 No path carries a false-path or multicycle exception.
 
+Two sub-modules sit on paths that have no register inside them by design, and with 30% of the period on
+each side of such a path they cannot meet their own constraints: ``kd_rs_enc``, whose CRC symbols come
+through the CRC logic of ``kd_tx_fec`` and whose parity passes one select before the output register of
+``kd_tx_fec``, and ``kd_ll_join``, whose verdicts run from the CRC inputs to the verdict select of
+``kd_ll_port`` within the verdict cycle. These two take the delays of their place in a larger netlist
+instead, typed into ``constraint.sdc`` rounded up to 5 ps. ``make budget FROM=<unit> INST=<instance
+paths>`` reads them from the netlist of ``make synth UNIT=<unit>`` with ``syn/budget.tcl``: for each port
+bus of the instance, the latest arrival at an input and the earliest required time at an output, over the
+worst paths through it. The figures of ``kd_rs_enc`` come from ``make synth UNIT=kd_tx_fec``, those of
+``kd_ll_join`` from the whole design on commit 5267e2e. The minimum delays stay as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - port
+     - maximum delay (ps)
+     - from
+   * - ``kd_rs_enc``
+     - ``i_crc_symbols``
+     - 1,290 (input)
+     - ``kd_tx_fec``
+   * - ``kd_rs_enc``
+     - ``o_parity``
+     - 115 (output)
+     - ``kd_tx_fec``
+   * - ``kd_ll_join``
+     - every input but ``i_rst_n``
+     - 95 to 275, ``i_fc_ready`` 970
+     - ``kd_adapter``
+   * - ``kd_ll_join``
+     - every output
+     - 125 to 1,055, the verdict fields 650 to 910
+     - ``kd_adapter``
+
+Other units keep the 30% rule, although the same reports show that some of their neighbours take more. In
+the whole design the outputs of the fast path of the decoder meet their loads after 678 to 879 ps of logic
+in the status arbiter, and those of the Chien stage after up to 853 ps. Such paths are timed in full only in
+``make synth UNIT=kd_adapter``, which meets setup (below).
+
 Under ``KD_ASAP7_MACROS`` the register file wrapper ``kd_ram_1r1w`` can launch the write enable, write
 address and write data of its macros from registers on the falling edge (parameter ``WRITE_ON_FALL``). The
 macro takes them on the next rising edge, the same edge as without the registers. The macros have a hold
