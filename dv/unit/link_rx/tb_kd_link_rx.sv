@@ -163,6 +163,37 @@ module tb_kd_link_rx;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
   end
 
+  // LINE TRACE
+  // With +TRACE=<file> every cycle writes the line ports, the freed counts and the RAM writes of the
+  // class buffers, so that two versions of the RTL can be compared cycle by cycle.
+  logic [NUM_CLASSES-1:0] trace_wr_en;
+  logic [NUM_CLASSES-1:0][7:0] trace_wr_addr;
+  int trace_fd = 0;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_trace
+    assign trace_wr_en[c]   = dut.g_class[c].u_msgbuf.ram_wr_en;
+    assign trace_wr_addr[c] = 8'(dut.g_class[c].u_msgbuf.ram_wr_addr_r);
+  end
+
+  initial begin
+    string trace_file;
+    if ($value$plusargs("TRACE=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
+  end
+
+  always @(posedge i_clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d %b", cycle, i_rst_n);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        $fwrite(trace_fd, " %b%b %h %b %h", o_cls_valid[c], i_cls_ready[c], o_freed_count[c],
+                trace_wr_en[c], trace_wr_addr[c]);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (o_cls_valid[c] && i_cls_ready[c]) $fwrite(trace_fd, " line%0d %h", c, o_cls_line[c]);
+      end
+      $fwrite(trace_fd, "\n");
+    end
+  end
+
   // RAW BEAT DRIVER
   // Values driven at an edge are seen by the DUT at the next edge, cycle + 1.
   flit_c raw_cur;

@@ -69,6 +69,25 @@ module tb_kd_rx_msgbuf;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
   end
 
+  // LINE TRACE
+  // With +TRACE=<file> every cycle writes the line port, the freed count and the RAM write, so that two
+  // versions of the RTL can be compared cycle by cycle.
+  int trace_fd = 0;
+
+  initial begin
+    string trace_file;
+    if ($value$plusargs("TRACE=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
+  end
+
+  always @(posedge i_clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d %b %b%b %h %b %h", cycle, i_rst_n, o_line_valid, i_line_ready,
+              o_freed_count, dut.ram_wr_en, dut.ram_wr_addr_r);
+      if (o_line_valid && i_line_ready) $fwrite(trace_fd, " line %h", o_line);
+      $fwrite(trace_fd, "\n");
+    end
+  end
+
   function automatic void new_message();
     int n = ($urandom_range(0, 1) == 0) ? $urandom_range(1, 3) : $urandom_range(4, 70);
     msg_words.delete();
