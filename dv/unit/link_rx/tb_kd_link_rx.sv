@@ -175,6 +175,14 @@ module tb_kd_link_rx;
     assign trace_wr_addr[c] = 8'(dut.g_class[c].u_msgbuf.ram_wr_addr_r);
   end
 
+  // Bytes of a line beyond its byte count carry no data, so they are left out
+  function automatic kd_line_t trace_line(kd_line_t line);
+    kd_line_t r;
+    r = line;
+    for (int b = 0; b < LINE_W / 8; b++) if (b > int'(line.bytes)) r.data[8*b+:8] = '0;
+    return r;
+  endfunction
+
   initial begin
     string trace_file;
     if ($value$plusargs("TRACE=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
@@ -188,7 +196,7 @@ module tb_kd_link_rx;
                 trace_wr_en[c], trace_wr_addr[c]);
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (o_cls_valid[c] && i_cls_ready[c]) $fwrite(trace_fd, " line%0d %h", c, o_cls_line[c]);
+        if (o_cls_valid[c] && i_cls_ready[c]) $fwrite(trace_fd, " line%0d %h", c, trace_line(o_cls_line[c]));
       end
       $fwrite(trace_fd, "\n");
     end

@@ -74,6 +74,14 @@ module tb_kd_rx_msgbuf;
   // versions of the RTL can be compared cycle by cycle.
   int trace_fd = 0;
 
+  // Bytes of a line beyond its byte count carry no data, so they are left out
+  function automatic kd_line_t trace_line(kd_line_t line);
+    kd_line_t r;
+    r = line;
+    for (int b = 0; b < LINE_W / 8; b++) if (b > int'(line.bytes)) r.data[8*b+:8] = '0;
+    return r;
+  endfunction
+
   initial begin
     string trace_file;
     if ($value$plusargs("TRACE=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
@@ -83,7 +91,7 @@ module tb_kd_rx_msgbuf;
     if (trace_fd != 0) begin
       $fwrite(trace_fd, "%0d %b %b%b %h %b %h", cycle, i_rst_n, o_line_valid, i_line_ready,
               o_freed_count, dut.ram_wr_en, dut.ram_wr_addr_r);
-      if (o_line_valid && i_line_ready) $fwrite(trace_fd, " line %h", o_line);
+      if (o_line_valid && i_line_ready) $fwrite(trace_fd, " line %h", trace_line(o_line));
       $fwrite(trace_fd, "\n");
     end
   end
