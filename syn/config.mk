@@ -95,10 +95,9 @@ endif
 
 # PARAMETER SETS
 # make pnr UNIT=<module>.<set> lays out the module with the parameters of one of its instances. The class
-# buffers of kd_link_rx hold 128 lines (the default, CL_WREQ) or 32 lines (CL_RREQ and CL_WRESP), and CLASS
-# sets only the constant that a fragment's class is compared with.
+# buffers of kd_link_rx hold 128 lines (the default, as for CL_WREQ) or 32 lines (CL_RREQ and CL_WRESP).
 ifeq ($(DESIGN_NICKNAME),kd_rx_msgbuf.rreq)
-export VERILOG_TOP_PARAMS = CLASS kd_pkg::CL_RREQ DEPTH 32
+export VERILOG_TOP_PARAMS = DEPTH 32
 endif
 
 export TNS_END_PERCENT   = 100

@@ -1,4 +1,4 @@
-// Proof harness for kd_rx_msgbuf: fragment words leave as lines in order, none lost or repeated.
+// Proof harness for the line plan and one kd_rx_msgbuf: fragment words leave as lines in order, none lost or repeated.
 module kd_fv_rx_msgbuf
   import kd_pkg::*;
 #(
@@ -14,7 +14,7 @@ module kd_fv_rx_msgbuf
     input logic i_init,
     input logic i_beat,  // a delivered beat is on the fragments
     input kd_frag_t [FRAGS_PER_BEAT-1:0] i_frag,
-    input logic [FRAGS_PER_BEAT-1:0][3:0] i_frag_offset,
+    input logic [FRAGS_PER_BEAT-1:0][3:0] i_frag_offset,  // line position the sender expects
     input kd_beat_t [FRAGS_PER_BEAT-1:0] i_frag_data,
     input logic i_line_ready,
     input logic [IDX_W-1:0] i_probe_index,  // class stream position of the probe
@@ -29,18 +29,40 @@ module kd_fv_rx_msgbuf
   logic line_valid;
   kd_line_t line;
   logic [CREDIT_W-1:0] freed_count;
+  kd_frag_t [FRAGS_PER_BEAT-1:0] plan_frag;
+  logic [FRAGS_PER_BEAT-1:0][3:0] plan_offset;
+  kd_line_plan_t [NUM_CLASSES-1:0] plan;
+  kd_beat_t [FRAGS_PER_BEAT-1:0] frag_data_r;
+
+  // Only this class reaches the plan; the sender rules say nothing about the others
+  always_comb begin
+    for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
+      plan_frag[j] = i_frag[j];
+      plan_frag[j].valid = i_frag[j].valid && (i_frag[j].cls == CLASS);
+    end
+  end
+
+  kd_rx_line_plan u_plan (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init       (i_init),
+      .i_frag       (plan_frag),
+      .o_frag_offset(plan_offset),
+      .o_plan       (plan)
+  );
+
+  // The data of a beat meets its plan one cycle later, as from the unpacker's registers
+  always_ff @(posedge i_clk) frag_data_r <= i_frag_data;
 
   kd_rx_msgbuf #(
-      .CLASS   (CLASS),
       .DEPTH   (DEPTH),
       .WQ_DEPTH(WQ_DEPTH)
   ) dut (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_init       (i_init),
-      .i_frag       (i_frag),
-      .i_frag_offset(i_frag_offset),
-      .i_frag_data  (i_frag_data),
+      .i_plan       (plan[CLASS]),
+      .i_frag_data  (frag_data_r),
       .o_line_valid (line_valid),
       .i_line_ready (i_line_ready),
       .o_line       (line),
@@ -64,8 +86,15 @@ module kd_fv_rx_msgbuf
   logic probe_first_r;  // the probe starts its message
   logic probe_last_r;  // the probe ends its message
   logic [1:0] probe_bytes_r;  // bytes used in the probe when it ends its message
+  // The buffer applies a beat one cycle after the plan takes it, so its state is checked against the
+  // model as it stood one beat earlier
+  logic [IDX_W-1:0] in_index_d_r;
+  logic [3:0] msg_pos_d_r;
+  logic [1:0] starts_d_r;
+  logic [2:0] closes_d_r;
 
   logic frag_ok;
+  logic offset_ok;
   logic [1:0] matched;
   logic [4:0] beat_words;
   logic [2:0] closes;
@@ -92,6 +121,7 @@ module kd_fv_rx_msgbuf
     rel = '0;
     pos = '0;
     frag_ok = 1'b1;
+    offset_ok = 1'b1;
     matched = '0;
     beat_words = '0;
     closes = '0;
@@ -112,6 +142,7 @@ module kd_fv_rx_msgbuf
         lo = i_frag[j].som ? 5'd0 : 5'(msg_pos_nxt);
         hi = 6'(lo) + 6'(i_frag[j].words);
         if (i_frag_offset[j] != 4'(lo)) frag_ok = 1'b0;
+        if (plan_offset[j] != i_frag_offset[j]) offset_ok = 1'b0;
 
         // probe in place, wrapping into the next line
         rel = i_probe_index - in_index_nxt;
@@ -149,7 +180,15 @@ module kd_fv_rx_msgbuf
       probe_first_r  <= 1'b0;
       probe_last_r   <= 1'b0;
       probe_bytes_r  <= '0;
+      in_index_d_r   <= '0;
+      msg_pos_d_r    <= '0;
+      starts_d_r     <= '0;
+      closes_d_r     <= '0;
     end else begin
+      in_index_d_r   <= in_index_r;
+      msg_pos_d_r    <= msg_pos_r;
+      starts_d_r     <= starts;
+      closes_d_r     <= closes;
       in_index_r     <= in_index_nxt;
       msg_pos_r      <= msg_pos_nxt;
       msg_open_r     <= msg_open_nxt;
@@ -218,7 +257,9 @@ module kd_fv_rx_msgbuf
 
   // INDUCTION INVARIANTS
   // Every held line is checked against the model, oldest first (RAM read register, RAM, write queue,
-  // open line), so that the proof closes by induction. They name the buffer's own registers.
+  // open line), so that the proof closes by induction. They name the buffer's and the plan's own
+  // registers. The lines of the beat in the plan register are not listed, because they follow from
+  // the inputs of the cycle before, which the sender rules constrain.
   logic inv_store_ok;
   logic inv_count_ok;
 
@@ -282,13 +323,19 @@ module kd_fv_rx_msgbuf
       end
     end
 
-    // open line: words 0 to open_off - 1
+    // open line of the buffer: words 0 to the offset one beat back, less one
     rel = i_probe_index - base;
-    if (rel < IDX_W'(dut.open_off_r)) begin
+    if (rel < IDX_W'(msg_pos_d_r)) begin
       if (dut.open_line_r[32*rel[3:0]+:PROBE_W] != i_probe_value) inv_store_ok = 1'b0;
-      if ((rel == '0 && dut.open_som_r) != probe_first_r || probe_last_r) inv_store_ok = 1'b0;
     end
-    if (base + IDX_W'(dut.open_off_r) != in_index_r) inv_store_ok = 1'b0;
+    if (base + IDX_W'(msg_pos_d_r) != in_index_d_r) inv_store_ok = 1'b0;
+
+    // open line of the plan: its start flag and offset
+    rel = i_probe_index - (in_index_r - IDX_W'(msg_pos_r));
+    if (rel < IDX_W'(msg_pos_r)) begin
+      if ((rel == '0 && u_plan.open_som_r[CLASS]) != probe_first_r || probe_last_r)
+        inv_store_ok = 1'b0;
+    end
 
     // counts and pointers
     held = 32'(dut.head_valid_r) + 32'(dut.ram_count_r) + 32'(dut.wq_count_r);
@@ -298,11 +345,15 @@ module kd_fv_rx_msgbuf
         (dut.ram_wr_addr_r == AW'(dut.ram_rd_addr_r + AW'(dut.ram_count_r))) &&
         (32'(dut.wq_count_r) <= WQ_DEPTH) && (32'(dut.wq_rd_r) < WQ_DEPTH) &&
         (dut.wq_wr_r == QW'(qsum)) &&
-        (IDX_W'(lines_closed_r - lines_out_r) == IDX_W'(held)) &&
-        (32'(credit_used_r) == 32'(dut.ram_count_r) + 32'(dut.wq_count_r) + 32'(dut.open_off_r != '0)) &&
+        (IDX_W'(lines_closed_r - lines_out_r) == IDX_W'(held) + IDX_W'(plan[CLASS].lines)) &&
+        (plan[CLASS].lines == 2'(closes_d_r)) &&
+        (32'(closes_d_r) + 32'(msg_pos_r != '0) == 32'(msg_pos_d_r != '0) + 32'(starts_d_r)) &&
+        (32'(credit_used_r) == 32'(dut.ram_count_r) + 32'(dut.wq_count_r) + 32'(msg_pos_d_r != '0) +
+            32'(starts_d_r)) &&
         (IDX_W'(lines_read_r - lines_out_r) == IDX_W'(dut.head_valid_r)) &&
-        (dut.open_off_r == msg_pos_r) && (dut.open_off_r == '0 || msg_open_r) &&
-        (!dut.open_som_r || dut.open_off_r != '0);
+        (plan[CLASS].held == (msg_pos_d_r != '0)) &&
+        (u_plan.line_off_r[CLASS] == msg_pos_r) && (msg_pos_r == '0 || msg_open_r) &&
+        (!u_plan.open_som_r[CLASS] || msg_pos_r != '0);
 
     // a held-back line has moved one stage on in every stalled cycle
     if (stall_r >= 3'd1 && held == 32'(dut.wq_count_r)) inv_count_ok = 1'b0;
@@ -332,6 +383,8 @@ module kd_fv_rx_msgbuf
   assert property (@(posedge i_clk) !i_rst_n || 32'(stall_r) <= STALL_MAX);
   a_freed_count :
   assert property (@(posedge i_clk) !i_rst_n || freed_count == CREDIT_W'(lines_read_r));
+  a_offset :
+  assert property (@(posedge i_clk) !i_rst_n || i_init || offset_ok);
   a_inv_store :
   assert property (@(posedge i_clk) !i_rst_n || i_init || inv_store_ok);
   a_inv_count :
@@ -361,6 +414,8 @@ module kd_fv_rx_msgbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(stall_r) <= STALL_MAX);
   a_freed_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) freed_count == CREDIT_W'(lines_read_r));
+  a_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init) offset_ok);
   a_inv_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init) inv_store_ok);
   a_inv_count :

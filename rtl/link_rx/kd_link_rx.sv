@@ -247,8 +247,7 @@ module kd_link_rx
   assign o_idle = join_idle && fix_idle && order_idle;
 
   // IN-ORDER UNPACK
-  kd_frag_t [FRAGS_PER_BEAT-1:0] frag;
-  logic [FRAGS_PER_BEAT-1:0][3:0] frag_offset;
+  kd_line_plan_t [NUM_CLASSES-1:0] plan;
   kd_beat_t [FRAGS_PER_BEAT-1:0] frag_data;
 
   kd_rx_unpack u_unpack (
@@ -272,8 +271,7 @@ module kd_link_rx
       .o_rx_sw_valid    (o_rx_sw_valid),
       .o_rx_sw_mode     (o_rx_sw_mode),
       .o_rx_sw_flit_num (o_rx_sw_flit_num),
-      .o_frag           (frag),
-      .o_frag_offset    (frag_offset),
+      .o_plan           (plan),
       .o_frag_data      (frag_data)
   );
 
@@ -282,14 +280,12 @@ module kd_link_rx
     localparam kd_class_e CLASS = kd_class_e'(c);
 
     kd_rx_msgbuf #(
-        .CLASS(CLASS),
         .DEPTH(32'(class_buf_lines(CLASS)))
     ) u_msgbuf (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_init       (i_init),
-        .i_frag       (frag),
-        .i_frag_offset(frag_offset),
+        .i_plan       (plan[c]),
         .i_frag_data  (frag_data),
         .o_line_valid (o_cls_valid[c]),
         .i_line_ready (i_cls_ready[c]),

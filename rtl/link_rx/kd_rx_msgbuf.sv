@@ -2,7 +2,6 @@
 module kd_rx_msgbuf
   import kd_pkg::*;
 #(
-    parameter kd_class_e   CLASS    = CL_WREQ,
     parameter int unsigned DEPTH    = 128,
     parameter int unsigned WQ_DEPTH = 4
 ) (
@@ -10,10 +9,9 @@ module kd_rx_msgbuf
     input logic i_rst_n,
     input logic i_init,
 
-    // delivered fragments, data already at its line position
-    input kd_frag_t [FRAGS_PER_BEAT-1:0]      i_frag,
-    input logic     [FRAGS_PER_BEAT-1:0][3:0] i_frag_offset,
-    input kd_beat_t [FRAGS_PER_BEAT-1:0]      i_frag_data,
+    // line plan of this class, and the fragment data of the same beat at its line position
+    input kd_line_plan_t                      i_plan,
+    input kd_beat_t      [FRAGS_PER_BEAT-1:0] i_frag_data,
 
     // line stream to the bridge
     output logic     o_line_valid,
@@ -29,162 +27,55 @@ module kd_rx_msgbuf
   localparam int unsigned QW = $clog2(WQ_DEPTH);
   localparam int unsigned QCW = $clog2(WQ_DEPTH + 1);
   localparam int unsigned LINE_T_W = $bits(kd_line_t);
-  localparam int unsigned LANES = 3;  // lines one beat can complete
-  localparam int unsigned STEPS = 2;  // fragments of one class in one beat
+  localparam int unsigned LANES = LINES_PER_BEAT;
 
   typedef logic [QW-1:0] qptr_t;
 
-  // Result of adding one fragment to the open line
-  typedef struct packed {
-    logic [LINE_W-1:0] line;
-    logic [3:0]        off;
-    logic              som;
-    logic              close_full;
-    kd_line_t          full;
-    logic              close_rest;
-    kd_line_t          rest;
-  } step_t;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Class and beat position are used by the select; the data is already aligned
-  function automatic step_t assemble(logic [LINE_W-1:0] cur, logic [3:0] cur_off, logic cur_som,
-                                     kd_frag_t frag, kd_beat_t data);
-    // verilator lint_on UNUSEDSIGNAL
-    step_t r;
-    logic [4:0] lo;
-    logic [5:0] hi;
-    logic [LINE_W-1:0] merged;
-    logic line_som;
-    logic fill;
-    logic spill;
-    lo = frag.som ? 5'd0 : 5'(cur_off);
-    hi = 6'(lo) + 6'(frag.words);
-    for (int w = 0; w < BEAT_WORDS; w++) begin
-      merged[32*w+:32] = ((5'(w) >= lo) && (6'(w) < hi)) ? data[32*w+:32] : cur[32*w+:32];
-    end
-    line_som = frag.som || cur_som;
-    fill = (hi >= 6'(BEAT_WORDS));
-    spill = (hi > 6'(BEAT_WORDS));
-
-    // Line that this fragment fills or ends
-    r.close_full = fill || frag.eom;
-    r.full.data = merged;
-    r.full.som = line_som;
-    r.full.eom = frag.eom && !spill;
-    r.full.bytes = r.full.eom ? {4'(hi - 6'd1), frag.last_bytes} : 6'd63;
-
-    // Remainder that wraps into the next line and ends there
-    r.close_rest = spill && frag.eom;
-    r.rest.data = data;
-    r.rest.som = 1'b0;
-    r.rest.eom = 1'b1;
-    r.rest.bytes = {4'(hi - 6'd17), frag.last_bytes};
-
-    // Open line afterwards
-    r.line = spill ? data : merged;
-    if (frag.eom) r.off = 4'd0;
-    else if (spill) r.off = 4'(hi - 6'd16);
-    else r.off = 4'(hi);
-    r.som = !fill && !frag.eom && line_som;
-    return r;
+  function automatic kd_word_t source_word(kd_word_src_e src, kd_word_t open, kd_word_t first,
+                                           kd_word_t second);
+    case (src)
+      SRC_FIRST:  return first;
+      SRC_SECOND: return second;
+      default:    return open;
+    endcase
   endfunction
 
-  // FRAGMENT SELECT
-  logic [FRAGS_PER_BEAT-1:0] match;
-  logic [STEPS-1:0] step_valid;
-  kd_frag_t step_frag[STEPS];
-  logic [STEPS-1:0][3:0] step_offset;
-  kd_beat_t step_data[STEPS];
-  logic [1:0] match_count;
+  // FRAGMENT PICK
+  kd_beat_t first_data;
+  kd_beat_t second_data;
 
   always_comb begin
-    step_valid  = '0;
-    match_count = '0;
-    for (int s = 0; s < STEPS; s++) begin
-      step_frag[s]   = '0;
-      step_offset[s] = '0;
-      step_data[s]   = '0;
-    end
+    first_data  = '0;
+    second_data = '0;
     for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
-      match[j] = i_frag[j].valid && (i_frag[j].cls == CLASS);
-      if (match[j]) begin
-        for (int s = 0; s < STEPS; s++) begin
-          if (match_count == 2'(s)) begin
-            step_valid[s]  = 1'b1;
-            step_frag[s]   = i_frag[j];
-            step_offset[s] = i_frag_offset[j];
-            step_data[s]   = i_frag_data[j];
-          end
-        end
-        if (match_count != 2'd3) match_count = match_count + 1'b1;
-      end
+      if (i_plan.first[j]) first_data = first_data | i_frag_data[j];
+      if (i_plan.second[j]) second_data = second_data | i_frag_data[j];
     end
   end
 
   // LINE ASSEMBLY
   logic [LINE_W-1:0] open_line_r;
-  logic [3:0] open_off_r;
-  logic open_som_r;
-  step_t step[STEPS];
-  logic [STEPS-1:0][3:0] step_off_in;
   logic [LINE_W-1:0] open_line_nxt;
-  logic [3:0] open_off_nxt;
-  logic open_som_nxt;
-
-  always_comb begin
-    logic [LINE_W-1:0] line;
-    logic [3:0] off;
-    logic som;
-    line = open_line_r;
-    off  = open_off_r;
-    som  = open_som_r;
-    for (int s = 0; s < STEPS; s++) begin
-      step_off_in[s] = off;
-      step[s] = assemble(line, off, som, step_frag[s], step_data[s]);
-      if (step_valid[s]) begin
-        line = step[s].line;
-        off  = step[s].off;
-        som  = step[s].som;
-      end
-    end
-    open_line_nxt = line;
-    open_off_nxt  = off;
-    open_som_nxt  = som;
-  end
-
-  // Completed lines in order, packed into the write lanes
   kd_line_t lane[LANES];
   logic [1:0] push_count;
-  logic [2:0] done_count;
 
   always_comb begin
-    done_count = '0;
-    for (int k = 0; k < LANES; k++) lane[k] = step[0].full;
-    for (int s = 0; s < STEPS; s++) begin
-      if (step_valid[s] && step[s].close_full) begin
-        for (int k = 0; k < LANES; k++) if (done_count == 3'(k)) lane[k] = step[s].full;
-        done_count = done_count + 1'b1;
-      end
-      if (step_valid[s] && step[s].close_rest) begin
-        for (int k = 0; k < LANES; k++) if (done_count == 3'(k)) lane[k] = step[s].rest;
-        done_count = done_count + 1'b1;
+    for (int w = 0; w < BEAT_WORDS; w++) begin
+      open_line_nxt[32*w+:32] = source_word(i_plan.open_src[w], open_line_r[32*w+:32],
+                                            first_data[32*w+:32], second_data[32*w+:32]);
+    end
+    for (int k = 0; k < LANES; k++) begin
+      lane[k].som   = i_plan.lane[k].som;
+      lane[k].eom   = i_plan.lane[k].eom;
+      lane[k].bytes = i_plan.lane[k].bytes;
+      for (int w = 0; w < BEAT_WORDS; w++) begin
+        lane[k].data[32*w+:32] = source_word(i_plan.lane[k].src[w], open_line_r[32*w+:32],
+                                             first_data[32*w+:32], second_data[32*w+:32]);
       end
     end
-    push_count = (done_count > 3'(LANES)) ? 2'(LANES) : 2'(done_count);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_off_r <= '0;
-      open_som_r <= 1'b0;
-    end else if (i_init) begin
-      open_off_r <= '0;
-      open_som_r <= 1'b0;
-    end else begin
-      open_off_r <= open_off_nxt;
-      open_som_r <= open_som_nxt;
-    end
-  end
+  assign push_count = i_plan.lines;
 
   always_ff @(posedge i_clk) begin
     open_line_r <= open_line_nxt;
@@ -313,7 +204,25 @@ module kd_rx_msgbuf
 `ifndef SYNTHESIS
   // Lines held on credit: open line, write queue and RAM
   logic [31:0] lines_held;
-  assign lines_held = 32'(open_off_r != '0) + 32'(wq_count_r) + 32'(ram_count_r);
+  assign lines_held = 32'(i_plan.held) + 32'(wq_count_r) + 32'(ram_count_r);
+
+  // Every word source names a fragment that the plan picked
+  logic sources_ok;
+  always_comb begin
+    sources_ok = 1'b1;
+    for (int w = 0; w < BEAT_WORDS; w++) begin
+      if ((i_plan.open_src[w] == SRC_FIRST) && (i_plan.first == '0)) sources_ok = 1'b0;
+      if ((i_plan.open_src[w] == SRC_SECOND) && (i_plan.second == '0)) sources_ok = 1'b0;
+      if (!(i_plan.open_src[w] inside {SRC_OPEN, SRC_FIRST, SRC_SECOND})) sources_ok = 1'b0;
+      for (int k = 0; k < LANES; k++) begin
+        if (2'(k) < i_plan.lines) begin
+          if ((i_plan.lane[k].src[w] == SRC_FIRST) && (i_plan.first == '0)) sources_ok = 1'b0;
+          if ((i_plan.lane[k].src[w] == SRC_SECOND) && (i_plan.second == '0)) sources_ok = 1'b0;
+          if (!(i_plan.lane[k].src[w] inside {SRC_OPEN, SRC_FIRST, SRC_SECOND})) sources_ok = 1'b0;
+        end
+      end
+    end
+  end
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lines_held <= DEPTH);
@@ -324,19 +233,27 @@ module kd_rx_msgbuf
   a_ram_not_full_with_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wq_count_r != '0) |-> (ram_count_r != CW'(DEPTH)));
-  a_two_frags_per_class :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) match_count != 2'd3);
-  a_three_lines_per_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_count <= 3'(LANES));
-  a_offset_agrees :
+  // One fragment closes at most two lines, and one only if it starts on an empty line. Three lines
+  // need a partial line at the start of the beat.
+  a_plan_picks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_plan.first
+  ) && $onehot0(
+      i_plan.second
+  ) && ((i_plan.second == '0) || (i_plan.first != '0)));
+  a_plan_lines_need_fragment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_valid[0] |-> (step_offset[0] == (step_frag[0].som ? 4'd0 : step_off_in[0])));
-  a_offset_agrees_second :
+      (i_plan.first == '0) |-> (i_plan.lines == '0));
+  a_plan_lines_one_fragment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_valid[1] |-> (step_offset[1] == (step_frag[1].som ? 4'd0 : step_off_in[1])));
-  a_som_on_open_line :
+      (i_plan.second == '0) |-> (i_plan.lines <= 2'd2));
+  a_plan_lines_from_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (step_valid[0] && step_frag[0].som) |-> (open_off_r == '0));
+      (!i_plan.held && (i_plan.second == '0)) |-> (i_plan.lines <= 2'd1));
+  a_plan_three_lines_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_plan.lines == 2'd3) |-> i_plan.held);
+  a_plan_sources :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sources_ok);
   a_head_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_rd_en |-> (!head_valid_r || out_pop));
   a_line_stable :

@@ -36,10 +36,9 @@ module kd_rx_unpack
     output kd_mode_t       o_rx_sw_mode,
     output logic     [7:0] o_rx_sw_flit_num,
 
-    // fragments to the class buffers, data rotated to its line position
-    output kd_frag_t [FRAGS_PER_BEAT-1:0]      o_frag,
-    output logic     [FRAGS_PER_BEAT-1:0][3:0] o_frag_offset,
-    output kd_beat_t [FRAGS_PER_BEAT-1:0]      o_frag_data
+    // line plans of the class buffers, and the fragment data rotated to its line position
+    output kd_line_plan_t [   NUM_CLASSES-1:0] o_plan,
+    output kd_beat_t      [FRAGS_PER_BEAT-1:0] o_frag_data
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
@@ -358,29 +357,26 @@ module kd_rx_unpack
   assign o_rx_sw_mode     = rx_sw_mode_r;
   assign o_rx_sw_flit_num = rx_sw_flit_num_r;
 
-  // LINE OFFSETS AND ALIGNMENT
-  // Every message starts a line, so each class only needs the word offset of
-  // its open line; fragments of one class in a beat chain through it.
-  logic [NUM_CLASSES-1:0][3:0] line_off_r;
-  logic [NUM_CLASSES-1:0][3:0] line_off_nxt;
+  // LINE PLAN AND ALIGNMENT
   logic [FRAGS_PER_BEAT-1:0][3:0] frag_off;
-  logic [FRAGS_PER_BEAT-1:0][3:0] frag_off_after;
   kd_beat_t [FRAGS_PER_BEAT-1:0] frag_aligned;
   kd_frag_t [FRAGS_PER_BEAT-1:0] frag_out;
 
   always_comb begin
-    logic [NUM_CLASSES-1:0][3:0] class_off;
-    class_off = line_off_r;
     for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
-      frag_off[j] = c_frag_r[j].som ? 4'd0 : class_off[c_frag_r[j].cls];
-      frag_off_after[j] = c_frag_r[j].eom ? 4'd0 : frag_off[j] + c_frag_r[j].words[3:0];
-      if (c_frag_r[j].valid) class_off[c_frag_r[j].cls] = frag_off_after[j];
       frag_out[j] = c_frag_r[j];
       frag_out[j].valid = c_valid_r && c_frag_r[j].valid && flit_deliver;
     end
-    line_off_nxt = (c_valid_r && flit_deliver) ? class_off : line_off_r;
-    if (i_init) line_off_nxt = '0;
   end
+
+  kd_rx_line_plan u_plan (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init       (i_init),
+      .i_frag       (frag_out),
+      .o_frag_offset(frag_off),
+      .o_plan       (o_plan)
+  );
 
   always_comb begin
     for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
@@ -392,38 +388,14 @@ module kd_rx_unpack
     end
   end
 
-  logic [FRAGS_PER_BEAT-1:0] frag_valid_r;
-  kd_frag_t [FRAGS_PER_BEAT-1:0] frag_r;
-  logic [FRAGS_PER_BEAT-1:0][3:0] frag_off_r;
+  // The plan register of the same beat sits in u_plan
   kd_beat_t [FRAGS_PER_BEAT-1:0] frag_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_off_r   <= '0;
-      frag_valid_r <= '0;
-    end else begin
-      line_off_r <= line_off_nxt;
-      for (int j = 0; j < FRAGS_PER_BEAT; j++) frag_valid_r[j] <= frag_out[j].valid;
-    end
+    if (c_valid_r) frag_data_r <= frag_aligned;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (c_valid_r) begin
-      frag_r      <= frag_out;
-      frag_off_r  <= frag_off;
-      frag_data_r <= frag_aligned;
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
-      o_frag[j] = frag_r[j];
-      o_frag[j].valid = frag_valid_r[j];
-    end
-  end
-
-  assign o_frag_offset = frag_off_r;
-  assign o_frag_data   = frag_data_r;
+  assign o_frag_data = frag_data_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -479,6 +451,31 @@ module kd_rx_unpack
   end
   a_som_on_fresh_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frag_som_ok);
+  // Lines started per class and flit stay within the packer's limit, which bounds the write queues
+  logic [NUM_CLASSES-1:0][4:0] flit_starts_r;
+  logic [NUM_CLASSES-1:0][4:0] flit_starts_nxt;
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++)
+    flit_starts_nxt[c] = (c_idx_r == '0) ? '0 : flit_starts_r[c];
+    for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
+      if (frag_out[j].valid) begin
+        flit_starts_nxt[c_frag_r[j].cls] = flit_starts_nxt[c_frag_r[j].cls] + 5'(frag_off[j] == '0) +
+            5'((5'(frag_off[j]) + c_frag_r[j].words) > 5'(BEAT_WORDS));
+      end
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flit_starts_r <= '0;
+    else if (c_valid_r) flit_starts_r <= flit_starts_nxt;
+  end
+  logic starts_ok;
+  always_comb begin
+    starts_ok = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++)
+    if (32'(flit_starts_nxt[c]) > MAX_LINES_PER_FLIT) starts_ok = 1'b0;
+  end
+  a_lines_per_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> starts_ok);
 `endif
 
 endmodule

@@ -226,6 +226,33 @@ package kd_pkg;
 
   localparam int unsigned FRAGS_PER_BEAT = 3;
 
+  // RECEIVE LINE PLAN
+  // Each word of a class buffer line comes from the open line or from one of the class's two
+  // fragments in the beat. The plan names the source of every word, and the buffer applies it to data.
+  localparam int unsigned LINES_PER_BEAT = 3;  // lines one beat can complete in one class
+
+  typedef enum logic [1:0] {
+    SRC_OPEN   = 2'd0,  // open line before the beat
+    SRC_FIRST  = 2'd1,  // first fragment of the class in the beat
+    SRC_SECOND = 2'd2   // second fragment
+  } kd_word_src_e;
+
+  typedef struct packed {
+    logic                          som;
+    logic                          eom;
+    logic [5:0]                    bytes;  // bytes in the line minus one
+    kd_word_src_e [BEAT_WORDS-1:0] src;
+  } kd_lane_plan_t;
+
+  typedef struct packed {
+    logic [1:0]                         lines;     // lines completed, in lane order
+    logic [FRAGS_PER_BEAT-1:0]          first;     // one-hot slot of the first fragment
+    logic [FRAGS_PER_BEAT-1:0]          second;    // one-hot slot of the second fragment
+    logic                               held;      // a partial line was open before the beat
+    kd_word_src_e [BEAT_WORDS-1:0]      open_src;  // open line after the beat
+    kd_lane_plan_t [LINES_PER_BEAT-1:0] lane;
+  } kd_line_plan_t;
+
   // DECODER STATUS
   localparam int unsigned MAX_ERRS = 16;  // two codewords of t = 8
 

@@ -121,6 +121,7 @@ module tb_kd_link_rx;
   int errors = 0;
   string test_name;
   int seed = 1;
+  int reset_cycles = 5;  // length of the reset in mid-traffic of link_rx_random
   bit tb_reset;
 
   flit_c tx_q[$];
@@ -591,7 +592,7 @@ module tb_kd_link_rx;
 
   always @(posedge i_clk) begin
     if (i_rst_n && dut.u_unpack.i_beat_valid && (&dut.u_unpack.walk_hdr)) three_header_beats++;
-    if (i_rst_n && dut.g_class[2].u_msgbuf.done_count == 3'd3) three_line_beats++;
+    if (i_rst_n && dut.g_class[2].u_msgbuf.push_count == 2'd3) three_line_beats++;
     if (i_rst_n && dut.u_unpack.short_valid_r[FLIT_BEATS-2] && dut.u_unpack.c_valid_r &&
         dut.u_unpack.c_idx_r == '0) begin
       release_meets_beat0++;
@@ -763,6 +764,7 @@ module tb_kd_link_rx;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "link_rx_unpack";
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
     void'($urandom(seed));
     i_rst_n = 1'b0;
     i_rx_en = 1'b1;

@@ -237,7 +237,7 @@ task automatic run_random();
 
     // Reset in mid-traffic
     if (i == 2200) begin
-      do_reset(5);
+      do_reset(reset_cycles);
       resets_done++;
       crc_fail_seen = 0;
       uncorr_seen = 0;

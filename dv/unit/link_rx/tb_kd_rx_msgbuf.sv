@@ -1,4 +1,4 @@
-// Class buffer testbench: random fragment streams at the packer limits, backpressure and init.
+// Line plan and one class buffer: random fragments at the packer limits, backpressure and init.
 module tb_kd_rx_msgbuf;
   import kd_pkg::*;
 
@@ -11,23 +11,47 @@ module tb_kd_rx_msgbuf;
   logic i_rst_n;
   logic i_init;
   kd_frag_t [FRAGS_PER_BEAT-1:0] i_frag;
-  logic [FRAGS_PER_BEAT-1:0][3:0] i_frag_offset;
+  logic [FRAGS_PER_BEAT-1:0][3:0] i_frag_offset;  // expected line position of this class's fragments
   kd_beat_t [FRAGS_PER_BEAT-1:0] i_frag_data;
+  kd_frag_t [FRAGS_PER_BEAT-1:0] plan_frag;
+  logic [FRAGS_PER_BEAT-1:0][3:0] plan_offset;
+  kd_line_plan_t [NUM_CLASSES-1:0] plan;
+  kd_beat_t [FRAGS_PER_BEAT-1:0] frag_data_r;
   logic o_line_valid;
   logic i_line_ready;
   kd_line_t o_line;
   logic [CREDIT_W-1:0] o_freed_count;
 
+  // Fragments of other classes reach the plan without their valid bit, because their random
+  // descriptors do not follow the message rules that the plan checks. Their slots still shift the
+  // fragments of this class.
+  always_comb begin
+    for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
+      plan_frag[j] = i_frag[j];
+      plan_frag[j].valid = i_frag[j].valid && (i_frag[j].cls == CLASS);
+    end
+  end
+
+  kd_rx_line_plan u_plan (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init       (i_init),
+      .i_frag       (plan_frag),
+      .o_frag_offset(plan_offset),
+      .o_plan       (plan)
+  );
+
+  // The data of a beat meets its plan one cycle later, as from the unpacker's registers
+  always_ff @(posedge i_clk) frag_data_r <= i_frag_data;
+
   kd_rx_msgbuf #(
-      .CLASS(CLASS),
       .DEPTH(DEPTH)
   ) dut (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_init       (i_init),
-      .i_frag       (i_frag),
-      .i_frag_offset(i_frag_offset),
-      .i_frag_data  (i_frag_data),
+      .i_plan       (plan[CLASS]),
+      .i_frag_data  (frag_data_r),
       .o_line_valid (o_line_valid),
       .i_line_ready (i_line_ready),
       .o_line       (o_line),
@@ -41,6 +65,8 @@ module tb_kd_rx_msgbuf;
   int seed = 1;
   int ready_pct;
   bit running;
+  bit inject;  // drive inject_frag alone in the next cycle
+  kd_frag_t inject_frag;
 
   // Message source and reference lines
   logic [31:0] msg_words[$];
@@ -188,6 +214,10 @@ module tb_kd_rx_msgbuf;
       i_frag_offset[j] <= '0;
       i_frag_data[j] <= '0;
     end
+    if (inject) begin
+      i_frag[0] <= inject_frag;
+      i_frag_data[0] <= '1;
+    end
     if (running && $urandom_range(0, 9) != 0) begin
       used = 0;
       lines_before = expected.size();
@@ -230,6 +260,22 @@ module tb_kd_rx_msgbuf;
       if (++beat_in_flit == FLIT_BEATS) begin
         beat_in_flit = 0;
         flit_lines   = 0;
+      end
+    end
+  end
+
+  // OFFSET AND PICK CHECK
+  // The plan may pick only slots that carried a fragment of this class in its beat
+  logic [FRAGS_PER_BEAT-1:0] mine_prev;
+  always @(posedge i_clk) begin
+    for (int j = 0; j < FRAGS_PER_BEAT; j++) mine_prev[j] <= plan_frag[j].valid;
+    if (i_rst_n && !i_init && ((plan[CLASS].first | plan[CLASS].second) & ~mine_prev) != '0)
+      fail($sformatf(
+           "plan picks slots %b and %b of %b", plan[CLASS].first, plan[CLASS].second, mine_prev));
+    if (i_rst_n && !i_init) begin
+      for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
+        if (plan_frag[j].valid && plan_offset[j] != i_frag_offset[j])
+          fail($sformatf("slot %0d offset %0d, expected %0d", j, plan_offset[j], i_frag_offset[j]));
       end
     end
   end
@@ -281,6 +327,7 @@ module tb_kd_rx_msgbuf;
     running = 0;
     ready_pct = 90;
     msg_open = 0;
+    inject = 0;
     repeat (3) @(posedge i_clk);
     i_rst_n <= 1'b1;
     @(posedge i_clk);
@@ -318,6 +365,53 @@ module tb_kd_rx_msgbuf;
     drain();
     if (int'(o_freed_count) != int'(consumed % 256))
       fail($sformatf("freed %0d, expected %0d", o_freed_count, consumed % 256));
+
+    // Init in the cycle a line-closing fragment reaches the plan, then in the cycle its plan is applied.
+    // Neither line may leave, and the freed count stays cleared.
+    for (int at = 0; at < 2; at++) begin
+      inject_frag <= '0;
+      inject_frag.valid <= 1'b1;
+      inject_frag.cls <= CLASS;
+      inject_frag.words <= 5'd16;
+      inject_frag.som <= 1'b1;
+      inject_frag.eom <= 1'b1;
+      inject_frag.last_bytes <= 2'd3;
+      inject <= 1'b1;
+      @(posedge i_clk);
+      inject <= 1'b0;
+      i_init <= (at == 0);
+      @(posedge i_clk);
+      i_init <= (at == 1);
+      @(posedge i_clk);
+      i_init <= 1'b0;
+      repeat (10) @(posedge i_clk);
+      if (o_freed_count != 0) fail($sformatf("freed count %0d after init", o_freed_count));
+    end
+    consumed = 0;
+    placed_lines = 0;
+
+    // One short message into the empty buffer with the reader ready: the line must leave intact
+    begin
+      kd_line_t l;
+      l = '0;
+      l.data[95:0] = '1;
+      l.som = 1'b1;
+      l.eom = 1'b1;
+      l.bytes = 6'd11;
+      expected.push_back(l);
+      inject_frag <= '0;
+      inject_frag.valid <= 1'b1;
+      inject_frag.cls <= CLASS;
+      inject_frag.words <= 5'd3;
+      inject_frag.som <= 1'b1;
+      inject_frag.eom <= 1'b1;
+      inject_frag.last_bytes <= 2'd3;
+      inject <= 1'b1;
+      @(posedge i_clk);
+      inject <= 1'b0;
+      drain();
+    end
+
     if (three_line_beats == 0) fail("no beat completed three lines");
     if (full_cycles == 0) fail("buffer never full");
     $display("RESULT link_rx_msgbuf: lines %0d, beats with three lines %0d, cycles full %0d",
