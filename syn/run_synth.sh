@@ -2,11 +2,12 @@
 # Synthesize one unit or the whole design on ASAP7 and time it at the slow corner
 set -euo pipefail
 unit=${1:-kd_adapter}
+module=${unit%%.*}
 from=${2:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/synth/$unit
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$unit"
-  KD_ROOT="$root" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}")
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$module"
+  DESIGN_NICKNAME="$unit" KD_ROOT="$root" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}")
 export TMPDIR=/tmp
 
 if [ -z "$from" ]; then
@@ -16,7 +17,7 @@ if [ -z "$from" ]; then
   cd "$work"
   "${flow[@]}" synth > "$work/synth.log" 2>&1 || { tail -n 30 "$work/synth.log"; echo "synthesis of $unit failed"; exit 1; }
   netlist=$work/results/asap7/$unit/base/1_2_yosys.v
-  top=$unit
+  top=$module
   report=$work/timing.rpt
 else
   # INSTANCE OF A LARGER NETLIST
