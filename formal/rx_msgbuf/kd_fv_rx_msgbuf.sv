@@ -47,6 +47,7 @@ module kd_fv_rx_msgbuf
       .i_rst_n      (i_rst_n),
       .i_init       (i_init),
       .i_frag       (plan_frag),
+      .i_deliver    (1'b1),
       .o_frag_offset(plan_offset),
       .o_plan       (plan)
   );

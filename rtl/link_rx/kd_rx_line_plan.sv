@@ -6,8 +6,9 @@ module kd_rx_line_plan
     input logic i_rst_n,
     input logic i_init,
 
-    // fragments of a delivered beat
+    // fragments of a beat, and whether its flit is delivered
     input kd_frag_t [FRAGS_PER_BEAT-1:0] i_frag,
+    input logic                          i_deliver,
 
     // line position of each fragment, for its rotation
     output logic [FRAGS_PER_BEAT-1:0][3:0] o_frag_offset,
@@ -80,18 +81,21 @@ module kd_rx_line_plan
 
   // LINE OFFSETS
   // Every message starts a line, so a class needs only the word offset of its open line. Fragments
-  // of one class in a beat chain through it.
+  // of one class in a beat chain through it. The chain does not wait for the flit decision, which
+  // comes late in the cycle, because only the plan and the offsets it keeps depend on it.
   logic [NUM_CLASSES-1:0][3:0] line_off_r;
   logic [NUM_CLASSES-1:0][3:0] line_off_nxt;
+  logic [NUM_CLASSES-1:0][3:0] class_off;
   logic [FRAGS_PER_BEAT-1:0][3:0] frag_off;
 
   always_comb begin
-    line_off_nxt = line_off_r;
+    class_off = line_off_r;
     for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
-      frag_off[j] = i_frag[j].som ? 4'd0 : line_off_nxt[i_frag[j].cls];
+      frag_off[j] = i_frag[j].som ? 4'd0 : class_off[i_frag[j].cls];
       if (i_frag[j].valid)
-        line_off_nxt[i_frag[j].cls] = i_frag[j].eom ? 4'd0 : frag_off[j] + i_frag[j].words[3:0];
+        class_off[i_frag[j].cls] = i_frag[j].eom ? 4'd0 : frag_off[j] + i_frag[j].words[3:0];
     end
+    line_off_nxt = i_deliver ? class_off : line_off_r;
   end
 
   assign o_frag_offset = frag_off;
@@ -124,7 +128,7 @@ module kd_rx_line_plan
         step_slot_off[c][s] = '0;
       end
       for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
-        if (i_frag[j].valid && (i_frag[j].cls == kd_class_e'(c))) begin
+        if (i_deliver && i_frag[j].valid && (i_frag[j].cls == kd_class_e'(c))) begin
           if (frag_count[c] == 2'd0) begin
             plan_nxt[c].first[j] = 1'b1;
             step_frag[0] = i_frag[j];

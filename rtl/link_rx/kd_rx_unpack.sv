@@ -360,12 +360,17 @@ module kd_rx_unpack
   // LINE PLAN AND ALIGNMENT
   logic [FRAGS_PER_BEAT-1:0][3:0] frag_off;
   kd_beat_t [FRAGS_PER_BEAT-1:0] frag_aligned;
+  kd_frag_t [FRAGS_PER_BEAT-1:0] frag_in;
   kd_frag_t [FRAGS_PER_BEAT-1:0] frag_out;
+  logic beat_deliver;
+
+  assign beat_deliver = c_valid_r && flit_deliver;
 
   always_comb begin
     for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
+      frag_in[j] = c_frag_r[j];
       frag_out[j] = c_frag_r[j];
-      frag_out[j].valid = c_valid_r && c_frag_r[j].valid && flit_deliver;
+      frag_out[j].valid = beat_deliver && c_frag_r[j].valid;
     end
   end
 
@@ -373,7 +378,8 @@ module kd_rx_unpack
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_init       (i_init),
-      .i_frag       (frag_out),
+      .i_frag       (frag_in),
+      .i_deliver    (beat_deliver),
       .o_frag_offset(frag_off),
       .o_plan       (o_plan)
   );
