@@ -56,7 +56,7 @@ module kd_rx_msgbuf
   // LINE ASSEMBLY
   logic [LINE_W-1:0] open_line_r;
   logic [LINE_W-1:0] open_line_nxt;
-  kd_line_t lane[LANES];
+  kd_line_t direct_line;
   logic [1:0] push_count;
 
   always_comb begin
@@ -64,14 +64,12 @@ module kd_rx_msgbuf
       open_line_nxt[32*w+:32] = source_word(i_plan.open_src[w], open_line_r[32*w+:32],
                                             first_data[32*w+:32], second_data[32*w+:32]);
     end
-    for (int k = 0; k < LANES; k++) begin
-      lane[k].som   = i_plan.lane[k].som;
-      lane[k].eom   = i_plan.lane[k].eom;
-      lane[k].bytes = i_plan.lane[k].bytes;
-      for (int w = 0; w < BEAT_WORDS; w++) begin
-        lane[k].data[32*w+:32] = source_word(i_plan.lane[k].src[w], open_line_r[32*w+:32],
-                                             first_data[32*w+:32], second_data[32*w+:32]);
-      end
+    direct_line.som   = i_plan.lane[0].som;
+    direct_line.eom   = i_plan.lane[0].eom;
+    direct_line.bytes = i_plan.lane[0].bytes;
+    for (int w = 0; w < BEAT_WORDS; w++) begin
+      direct_line.data[32*w+:32] = source_word(i_plan.lane[0].src[w], open_line_r[32*w+:32],
+                                               first_data[32*w+:32], second_data[32*w+:32]);
     end
   end
 
@@ -92,7 +90,8 @@ module kd_rx_msgbuf
   logic wq_pop;
   logic direct;
   logic [1:0] wq_push_count;
-  kd_line_t wq_lane[LANES];
+  logic [WQ_DEPTH-1:0] entry_push;
+  kd_line_t entry_line[WQ_DEPTH];
 
   function automatic qptr_t qptr_add(qptr_t ptr, logic [1:0] inc);
     logic [QW:0] sum;
@@ -117,11 +116,28 @@ module kd_rx_msgbuf
   assign wq_pop = ram_wr_en && (wq_count_r != '0);
   assign direct = ram_wr_en && (wq_count_r == '0);
   assign wq_push_count = push_count - 2'(direct);
-  assign ram_wr_data = (wq_count_r != '0) ? wq_r[wq_rd_r] : lane[0];
+  assign ram_wr_data = (wq_count_r != '0) ? wq_r[wq_rd_r] : direct_line;
 
+  // Each queue entry picks its lane on the word sources and builds its line from the data once
   always_comb begin
-    for (int k = 0; k < LANES; k++) wq_lane[k] = lane[k];
-    if (direct) for (int k = 0; k < LANES - 1; k++) wq_lane[k] = lane[k+1];
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      kd_lane_plan_t pick;
+      entry_push[e] = 1'b0;
+      pick = i_plan.lane[0];
+      for (int k = 0; k < LANES; k++) begin
+        if ((2'(k) < wq_push_count) && (qptr_add(wq_wr_r, 2'(k)) == qptr_t'(e))) begin
+          entry_push[e] = 1'b1;
+          pick = i_plan.lane[2'(k)+2'(direct)];
+        end
+      end
+      entry_line[e].som   = pick.som;
+      entry_line[e].eom   = pick.eom;
+      entry_line[e].bytes = pick.bytes;
+      for (int w = 0; w < BEAT_WORDS; w++) begin
+        entry_line[e].data[32*w+:32] = source_word(pick.src[w], open_line_r[32*w+:32],
+                                                   first_data[32*w+:32], second_data[32*w+:32]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -137,12 +153,7 @@ module kd_rx_msgbuf
   end
 
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      for (int k = 0; k < LANES; k++) begin
-        if ((2'(k) < wq_push_count) && (qptr_add(wq_wr_r, 2'(k)) == qptr_t'(e)))
-          wq_r[e] <= wq_lane[k];
-      end
-    end
+    for (int e = 0; e < WQ_DEPTH; e++) if (entry_push[e]) wq_r[e] <= entry_line[e];
   end
 
   // Output register
