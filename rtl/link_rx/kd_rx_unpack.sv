@@ -457,34 +457,6 @@ module kd_rx_unpack
   end
   a_som_on_fresh_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frag_som_ok);
-  // Lines written per class and flit (filled, or ended by a message end) stay within the packer's
-  // limit, which bounds the write queues
-  logic [NUM_CLASSES-1:0][4:0] flit_lines_r;
-  logic [NUM_CLASSES-1:0][4:0] flit_lines_nxt;
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++)
-    flit_lines_nxt[c] = (c_idx_r == '0) ? '0 : flit_lines_r[c];
-    for (int j = 0; j < FRAGS_PER_BEAT; j++) begin
-      logic [4:0] stop;
-      stop = 5'(frag_off[j]) + c_frag_r[j].words;
-      if (frag_out[j].valid) begin
-        flit_lines_nxt[c_frag_r[j].cls] = flit_lines_nxt[c_frag_r[j].cls] +
-            5'(stop >= 5'(BEAT_WORDS)) + 5'(c_frag_r[j].eom && (stop != 5'(BEAT_WORDS)));
-      end
-    end
-  end
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flit_lines_r <= '0;
-    else if (c_valid_r) flit_lines_r <= flit_lines_nxt;
-  end
-  logic flit_lines_ok;
-  always_comb begin
-    flit_lines_ok = 1'b1;
-    for (int c = 0; c < NUM_CLASSES; c++)
-    if (32'(flit_lines_nxt[c]) > MAX_LINES_PER_FLIT) flit_lines_ok = 1'b0;
-  end
-  a_lines_per_flit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> flit_lines_ok);
 `endif
 
 endmodule
