@@ -51,8 +51,8 @@ Units
      - receive flit buffer, syndromes, fast path, Berlekamp-Massey, Chien, Forney
    * - ``kd_link_rx``
      - ``rtl/link_rx``
-     - raw CRC and correction term (``kd_crc_rx``, ``kd_crc_fix``), ``kd_rx_order``, ``kd_rx_unpack``,
-       ``kd_ll_join`` and eight receive class buffers (``kd_rx_msgbuf``)
+     - raw CRC and correction term (``kd_crc_rx``, ``kd_crc_fix``), ``kd_rx_order``, ``kd_rx_unpack`` with
+       the line plan (``kd_rx_line_plan``), ``kd_ll_join`` and eight receive class buffers (``kd_rx_msgbuf``)
    * - ``kd_lane``
      - ``rtl/lane``
      - striping, lane map, spares, deskew, flit alignment, training patterns
@@ -74,7 +74,7 @@ Between the bridges and the link layer every class is a stream of messages, each
 lines with start and end marks and a byte count in the last line (``kd_line_t``). A transmit class queue
 turns its lines into a window of the next 16 words, from which the packer takes any number of words per
 cycle. At the receiver each delivered beat carries up to three fragment descriptors (``kd_frag_t``), and
-each class buffer assembles its fragments into lines, starting every message on a new line.
+each class assembles its fragments into lines, starting every message on a new line.
 
 A transmit queue stores message words back to back in a ring of sixteen column RAMs, word ``s`` of the
 ring in column ``s mod 16``. The 16 words of a window therefore always lie in different columns, and each
@@ -132,11 +132,12 @@ Receive path
    checks the sequence number, raises the NAK and marks the slot for delivery.
 6. ``kd_rx_unpack`` walks the segments of each corrected beat in one cycle and rotates each fragment to its
    line position in the next. Two cycles after a beat leaves the decoder it reads the decision of its flit,
-   which is in by then because the decoder holds the beats of a flit whose CRC term takes two passes. The
-   fragments of a delivered flit go to the class buffers, and a class buffer writes the first line that a
-   beat completes into its RAM one cycle later and queues the others. The read register of the RAM keeps
-   its line until the next read and is the only output stage towards the bridge. A class buffer reads
-   its RAM when that register is empty or its line leaves in the same cycle.
+   which is in by then because the decoder holds the beats of a flit whose CRC term takes two passes. In
+   the same cycle the line plan (below) is made from the fragments of a delivered flit, and the plan and
+   the rotated data are registered together. A class buffer applies its plan one cycle later: it writes
+   the first line that the beat completes into its RAM and queues the others. The read register of the RAM
+   keeps its line until the next read and is the only output stage towards the bridge. A class buffer
+   reads its RAM when that register is empty or its line leaves in the same cycle.
 7. LL verdicts leave per flit as soon as the flit's status and CRC term are known.
 
 The verdict of ``kd_ll_join`` leaves without a register in the cycle of the term, so the joiner does not
@@ -146,6 +147,58 @@ register. A raw CRC or a link-up mark written to that slot in the same cycle is 
 The other fields of the entry are complete by then, because the status of a flit comes at least one cycle
 before its term is announced. The verdict logic thus starts from registers, and no select bit has to reach
 all 16 entries of every table ahead of it.
+
+Receive line plan
+~~~~~~~~~~~~~~~~~
+
+Every word of a class buffer line comes from one of three places: the open line of the class as it stood
+before the beat, the first fragment of the class in the beat, or its second. ``kd_rx_line_plan`` works out
+the lines of all eight classes on these word sources (``kd_word_src_e``, two bits a word) instead of on
+data. It holds the state that the lines need, the word offset of each class's open line and whether that
+line starts a message, and chains two fragments of one class in a beat through it. Its offsets also
+rotate the fragments in ``kd_rx_unpack``. The plan register holds per class (``kd_line_plan_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - contents
+   * - ``lines``
+     - 2
+     - lines the beat completes, 0 to 3
+   * - ``first``, ``second``
+     - 3 each
+     - one-hot slot of the class's first and second fragment in the beat
+   * - ``held``
+     - 1
+     - the class had a partial line before the beat (assertions only)
+   * - ``open_src``
+     - 32
+     - sources of the open line after the beat
+   * - ``lane``
+     - 3 x 40
+     - sources, start and end marks and byte count of each completed line, in order
+
+The first five fields are reset and are cleared by ``init``. The lanes are data and have no reset. A class
+without a fragment in the beat gets no lines and the open line as the source of every word.
+
+Each ``kd_rx_msgbuf`` keeps the open line itself (512 bits) and picks its two fragments out of the three
+rotated slots. It builds its next open line, the line of the direct RAM write and each write queue entry
+word by word from the three sources, and a queue entry selects its lane on the sources before any data is
+moved. The write queue, the RAM and the read side work as before.
+
+A beat that reaches ``kd_rx_unpack`` in cycle t is planned in t+2, and the first line it completes is
+written into the RAM at the end of t+3, from the wrapper's rising-edge write port with no register in
+front of it. The line can be read in t+4 and the freed count shows it in t+5. These are the cycles of the
+buffers that assembled their lines from the fragment descriptors, before the plan.
+
+The bytes of a last line beyond its byte count are not specified. They hold whatever the open line held,
+which after a reset can be any value.
+
+``init`` clears the plan register together with the offsets. A beat that is in the plan stage in the
+``init`` cycle therefore writes no line into the cleared buffers. Beats in the two stages before it still
+reach the buffers after ``init`` (``known_issues.rst``).
 
 Decoder statuses
 ----------------

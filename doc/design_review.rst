@@ -660,3 +660,104 @@ the weighted split, and found the rows below. W6 concerns the design before the 
        With seven classes of weight 15 and one of weight 1, a class of weight 15 waited 266 slots
        against 180, and 231 when class 1 was the light one. The light class waited 107 and 108 slots
        against 205.
+
+Shared line plan of the receive class buffers
+---------------------------------------------
+
+The line plan (``architecture.rst``, receive line plan) replaces the eight copies of the fragment select,
+the two merges and the write lanes in the class buffers by one plan on word sources. It changes nothing at
+the ports of ``kd_link_rx`` except after ``init`` (F6). It was reviewed from its proposal by a reviewer
+who had no part in it and worked from the requirements and the proposal, without the RTL. The review
+found the plan sound for two fragments of one class in a beat, for back-to-back beats, for a class
+without fragments and for the queue bound, and reported the rows below. The review also asked for a check at
+the receiver of the limit of four lines written per class and flit (``interface.rst``), which the packer
+enforces and which bounds the write queues. We tried it in ``kd_rx_unpack`` and did not keep it, because
+the packer model of the receive unit testbench limits the lines started per flit instead
+(``known_issues.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - The case for the plan rested on the falling-edge write port of the RAM wrapper, on which the
+       direct write of the class buffer missed setup. With the port of the class buffers on the rising
+       edge again, that path has a full period, so timing decides neither for the plan nor against the
+       central form of the implementation notes, and the area baseline was synthesized against the
+       failing half-period constraint.
+     - medium
+     - The choice was made on area, against a baseline on the rising-edge port (``make synth
+       UNIT=kd_rx_msgbuf`` on commit 7eb534c: 31,801 cells, 6,343.5 um2, +335.0 ps). The central form
+       keeps the 512-bit merges and lanes on data and adds an eight-way read of the open lines for each
+       of its three steps, so it was not built. Neither form may add a cycle to the credit loop, and the
+       plan adds none. The plan saves 49,713 cells and 5,250.6 um2 over the eight buffers and the
+       unpacker, and gains setup margin (``implementation.rst``).
+     - ``make synth UNIT=kd_rx_msgbuf``, ``kd_rx_msgbuf.rreq`` and ``kd_rx_unpack``
+       (``implementation.rst``). ``stream_goodput`` prints the same credit loop, worst and mean.
+       ``make synth UNIT=kd_link_rx`` is not run.
+   * - F2
+     - The cycle table of the proposal still showed the falling-edge launch. If the wrapper registered the
+       write on the rising edge, a line into an empty buffer would be read one cycle before it is written.
+     - medium
+     - The class buffers use the wrapper with ``WRITE_ON_FALL`` low, which feeds the macro write pins from
+       the wrapper's inputs with no register, so the line is written at the end of the cycle in which the
+       plan is applied, as before. ``architecture.rst`` gives the cycles. ``a_no_rw_collision`` of
+       ``kd_ram_1r1w`` already checks that no read meets a write of the same address.
+     - ``link_rx_msgbuf``: one short message into the empty buffer with the reader ready, data checked
+       at ``o_line``. The traces of ``link_rx_random`` and ``link_rx_unpack`` record each RAM write enable
+       and address.
+   * - F3
+     - The proposal took the arrival of the stage D offsets from the slack of the registered port, which
+       says nothing about the combinational offsets, and dropped the output delay of that run.
+     - low
+     - The plan register was measured instead of estimated. Its worst path starts at ``i_slot_deliver``
+       and has +272.8 ps. A first version chained the offsets on delivered fragments, which put the flit
+       decision in front of the rotation (+29.5 ps), so the chain for the rotation now runs on the
+       fragments of the beat and only the plan waits for the decision.
+     - ``make synth UNIT=kd_rx_unpack``
+   * - F4
+     - A reset of one cycle in mid-traffic clears the line count and picks of the plan register but loads
+       its open-line sources from the beat in the plan stage, so the buffer applies sources of fragments
+       it did not pick. From random state the unused source code can appear as well.
+     - low
+     - The open-line sources are reset to the open line with the counts and picks, and cleared by
+       ``init``, so a one-cycle reset leaves a consistent plan. The buffers decode the unused code as the
+       open line. ``a_plan_sources`` checks that no source names a fragment that was not picked and that
+       the unused code never appears.
+     - ``link_rx_random.short_reset``: ``link_rx_random`` with its reset in mid-traffic one cycle long, from
+       random initial state with assertions on
+   * - F5
+     - The proposed check that a plan has at most three lines is vacuous on a 2-bit field.
+     - low
+     - It is replaced by checks that can fail: no lines without a fragment (``a_plan_lines_need_fragment``),
+       at most two with one fragment (``a_plan_lines_one_fragment``), at most one with one fragment on an
+       empty line (``a_plan_lines_from_empty``), and three only after a partial line
+       (``a_plan_three_lines_held``). A mutant row on the line count is not added by hand, because rows
+       enter the table only by the script's draw.
+     - ``link_rx_msgbuf`` fails on two planted copies of the plan (deliberate test bugs): one line added
+       to every plan (``a_idle_class_holds``) and one added to every plan that completes a line
+       (``a_plan_lines_from_empty``).
+   * - F6
+     - ``init`` in the cycle a beat that closes a line is in the plan stage. The plan register takes the
+       beat's lines from the offsets before the clear, and the cleared buffer writes and later frees a line
+       that the sender never spent credit on.
+     - low
+     - The plan register is cleared by ``init`` with the offsets, so the beat in the plan stage writes
+       nothing. Beats in the two stages before it still reach the buffers (``known_issues.rst``).
+     - ``link_rx_msgbuf``: ``init`` in the plan cycle and in the apply cycle of a line-closing fragment,
+       no line and a freed count of zero afterwards. No ``link_rx_*`` case puts ``init`` on beats in
+       flight, so the line traces of those tests do not change.
+   * - F7
+     - The proposal placed the plan register at the same edge as the fragment data in one place and one
+       cycle ahead of it in another, which would pair a plan with the data of the beat before.
+     - low
+     - The plan register is in ``kd_rx_line_plan`` inside ``kd_rx_unpack``, and it is loaded at the same
+       edge as the rotated data (``o_frag_data``). The buffer testbench and the proof harness drive the
+       plan's inputs in one cycle and register the data into the buffer, as the unpacker does.
+     - ``link_rx_msgbuf`` checks that a plan picks only slots that carried a fragment of its class in its
+       beat. The ``rx_msgbuf`` proof uses the same pairing.

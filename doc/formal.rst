@@ -80,9 +80,9 @@ Proofs
      - smtbmc bitwuzla, k-induction depth 2
      - full proof at this size
    * - ``rx_msgbuf``
-     - ``kd_rx_msgbuf``, class 4, 4 RAM lines, write queue 6
+     - ``kd_rx_line_plan`` and ``kd_rx_msgbuf``, class 4, 4 RAM lines, write queue 6
      - ``control``, ``order``, ``cover``
-     - smtbmc bitwuzla, k-induction depth 2
+     - smtbmc bitwuzla, k-induction depth 3
      - full proof at this size
    * - ``axi_otab``
      - ``kd_axi_otab``, 4 entries, 2 IDs, read table (2-bit length) and write table (1-bit length)
@@ -260,7 +260,15 @@ Receive class buffer
 The fragment source follows the packer rules of ``interface.rst``: fragments only in delivered beats, at
 most two of the class per beat and at most 16 words per beat, SOM only between messages, line offsets
 continuing the message, at most four lines closed per class and flit (the harness counts beats in fours),
-and a line started only against credit for the buffer's 4 lines. Fragments of other classes are free.
+and a line started only against credit for the buffer's 4 lines. Fragments of other classes reach the plan
+without their valid bit. The harness drives the line plan and registers the fragment data into the buffer,
+as ``kd_rx_unpack`` does, so the buffer applies each plan with the data of its own beat.
+
+The buffer applies a beat one cycle after the plan takes it. The invariants therefore compare the
+buffer's open line and the lines it holds with copies of the model registered one beat back, and the
+plan's offset and start flag with the model as it stands. The lines of the beat in the plan register are
+not listed in the invariants, so the induction needs depth 3: the plan register at the second step follows
+from the constrained inputs of the first.
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +286,9 @@ and a line started only against credit for the buffer's 4 lines. Fragments of ot
    * - ``a_freed_count``
      - both
      - ``o_freed_count`` counts the lines taken, modulo 256
+   * - ``a_offset``
+     - both
+     - the plan's line offset of each fragment, which rotates its data, is the one the sender placed it at
 
 Left out: the write-queue bound. With credit for 4 lines the write queue never holds more than 4, so the
 four-lines-per-flit rule that keeps its backlog at five for 128 lines is not exercised here.
@@ -432,7 +443,7 @@ one proof running side by side.
    * - tx_msgq ``window``, ``messages``, ``order``, ``cover``
      - 97, 251, 354, 359
    * - rx_msgbuf ``control``, ``order``, ``cover``
-     - 13, 584, 18
+     - 66, 407, 411
    * - axi_otab ``prove_rd``, ``prove_wr``, ``cover_wr``
      - 399, 702, 1
    * - ll_join ``bmc``, ``bmc_x8``, ``cover``, ``cover_x8``
@@ -451,9 +462,11 @@ Before that refusal, with ``FORMAL_JOBS=2`` at about the same load, they took 1,
 seconds of processor time for the bounded task), and with the earlier per-sequence marks 587 and 32 seconds
 at a load average of 11 to 13.
 
-The ``rx_msgbuf`` times were measured with ``formal/run.sh rx_msgbuf`` and ``FORMAL_JOBS=2`` at a load
-average of about 30, on the buffer whose output stage is the RAM read register alone. The ``order`` task
-used 300 seconds of processor time, and the whole run 301 seconds. An earlier run with ``FORMAL_JOBS=1``
+The ``rx_msgbuf`` times are those of the buffer with the line plan, from ``formal/run.sh rx_msgbuf`` with
+``FORMAL_JOBS=1`` at a load average of 12 to 14. The ``order`` and ``cover`` tasks used 197 and 200
+seconds of processor time. On the buffer that assembled its own lines, whose output stage is the RAM read
+register alone, the times were 13, 584 and 18 seconds with ``FORMAL_JOBS=2`` at a load average of about
+30, and ``order`` used 300 seconds of processor time. An earlier run with ``FORMAL_JOBS=1``
 at a load average of 20 to 24 took 151, 1,297 and 1,305 seconds, with 414 seconds of processor time for
 ``order``, so its time depends strongly on the load. The ``order`` task is far above the two minutes we
 aim at per proof. The other solvers of the flow did not do better on it: with ``smtbmc yices`` the

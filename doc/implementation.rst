@@ -21,9 +21,9 @@ Running the flow
    * - ``make pnr UNIT=<module>``
      - ORFS from synthesis through detailed route, then the sign-off check below
      - ``build/pnr/<module>/``: ``flow.log``, ``check.rpt``, ORFS logs and reports
-   * - ``make pnr UNIT=<module>.<set>``
+   * - ``make synth UNIT=<module>.<set>``, ``make pnr UNIT=<module>.<set>``
      - the same for the module with the parameters that ``config.mk`` gives the set (``kd_rx_msgbuf.rreq``)
-     - ``build/pnr/<module>.<set>/``
+     - ``build/synth/<module>.<set>/``, ``build/pnr/<module>.<set>/``
    * - ``make synth UNIT=<unit> FROM=<module>``
      - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``, or on
        that whole netlist when the two names are equal
@@ -118,7 +118,7 @@ Configuration
      - 2,687 register to register and port to register endpoints without logic. Repair reached +5.2 ps on
        all of them and then stopped at its buffer limit on the way to 20 ps.
    * - ``VERILOG_TOP_PARAMS`` of ``kd_rx_msgbuf.rreq``
-     - ``CLASS kd_pkg::CL_RREQ DEPTH 32``
+     - ``DEPTH 32``
      - the 32-line class buffer, passed to slang as ``-G``
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 20 ps, 20 ps
@@ -811,6 +811,58 @@ RAM, although a beat carries at most three fragments in all:
 Cutting the write queue from six lines to four removed 1,040 flip-flops per class, but the gates of a class
 buffer grew by about 1,500, so a class is now about 270 um2 smaller and has more cells than before.
 
+The line plan (``architecture.rst``) moved the fragment select, the two merges and the write lanes of
+every class onto 2-bit word sources in ``kd_rx_unpack``. Each class buffer keeps its fragment pick and
+builds its open line, the line of the direct RAM write and each write queue entry with one three-way word
+select per destination, the queue entry choosing its lane on the word sources. Both sides were measured
+with ``make synth``, before the plan on commit 7eb534c (``kd_rx_unpack`` on commit ef3311b, whose receive
+RTL is the same) and on the RTL with the plan:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells before
+     - cells with the plan
+     - area before (um2)
+     - area with the plan (um2)
+     - worst setup slack before and with the plan (ps)
+   * - ``kd_rx_msgbuf`` (128 lines, six classes)
+     - 31,801
+     - 25,387
+     - 6,343.5
+     - 5,634.2
+     - +335.0, +710.7
+   * - ``kd_rx_msgbuf.rreq`` (32 lines, two classes)
+     - 32,988
+     - 24,500
+     - 5,041.9
+     - 4,138.1
+     - -8.7, +540.1
+   * - ``kd_rx_unpack``
+     - 28,963
+     - 34,710
+     - 3,518.6
+     - 4,331.4
+     - +240.7, +272.8
+
+Over the eight buffers and the unpacker that is 49,713 cells and 5,250.6 um2 less, 13% of the cells and
+8% of the area of ``kd_link_rx`` on commit 170c83e, against the 80,000 cells and 7,500 um2 we had
+estimated from the RTL. The plan with its 1,288-bit register costs 5,747 cells in the unpacker. A first
+form of the buffer built its three completed lines as data and then shifted them into the queue. It gave
+29,829 and 35,649 cells (6,120.4 and 5,252.3 um2), so over the eight buffers and the unpacker only 763
+cells and 105.0 um2 less. The two buffer sizes map their selects very differently without ``abc``
+(``OR2x2`` 4,799 and 5,466 in that form, 868 in the 32-line buffer before), so the figure of one buffer
+can move by a few thousand cells with the structure alone.
+
+The plan also gains setup margin. The worst path of each buffer now starts at the plan register, and the
+32-line buffer, whose path from ``i_frag`` to ``ram_count_r`` missed by 8.7 ps, passes. The worst path of
+the unpacker runs from ``i_slot_deliver`` through the fragment picks into the plan register. ``make synth
+UNIT=kd_link_rx`` has not been run on the plan.
+
+The plan register could carry the sources of the first lane and of the open line only, about 600 bits,
+with the other two lanes packed in the buffers. That was not built.
+
 ``kd_rx_unpack`` carries the beat through two pipeline stages (``b_beat_r``, ``c_beat_r``, 1,024
 flip-flops) and registers three fragments rotated to their line position (``o_frag_data``, 1,536), after
 three 16-word rotators. ``kd_crc_fix`` looks up its 256-entry, 32-bit correction table eight times per
@@ -877,8 +929,9 @@ cells), with its word selects and its two planner variants unchanged.
 Cuts
 ~~~~
 
-The packer row and the output stage row of ``kd_rx_msgbuf`` were measured with ``make synth
-UNIT=kd_flit_packer`` and ``make synth UNIT=kd_rx_msgbuf`` on the RTL before and after each change. The other
+The packer row and the two built rows of ``kd_rx_msgbuf`` were measured with ``make synth
+UNIT=kd_flit_packer``, ``make synth UNIT=kd_rx_msgbuf`` and, for the line plan, ``make synth
+UNIT=kd_rx_msgbuf.rreq`` and ``make synth UNIT=kd_rx_unpack`` on the RTL before and after each change. The other
 savings are estimates from the counts of the run on commit 682daad and the RTL, not synthesis runs. The
 counts of the units concerned have changed by less than 3% since.
 
@@ -903,11 +956,14 @@ counts of the units concerned have changed by less than 3% since.
      - 2,596 cells and 542.5 um2 per class, measured with ``make synth UNIT=kd_rx_msgbuf`` (estimated at
        2,700 cells and 330 um2 for a form that kept one FIFO line)
      - the stage holds one line instead of three, outside the credited space
-   * - ``kd_rx_msgbuf``: one shared fragment front end for the eight classes (three assembly steps and an
-       eight-way read of the open lines) in place of eight copies of the select, merge and lanes
-     - about 60,000 cells and 6,500 um2 (15% of the unit)
-     - the eight-way select lengthens the path to the write queue and will likely need a stage; the chaining
-       of two fragments of one class in one beat must be kept
+   * - ``kd_rx_msgbuf`` (built): one line plan for the eight classes on 2-bit word sources in
+       ``kd_rx_unpack``, in place of eight copies of the select, merge and lanes on data. The form with
+       the open lines held centrally and read eight ways in each of three steps was not built, because it
+       keeps the merges and lanes on data and adds the eight-way reads.
+     - measured: 49,713 cells and 5,250.6 um2 over the eight buffers and the unpacker (table above),
+       against about 60,000 cells and 6,500 um2 estimated for the central form
+     - none in function or latency. Slack of the 32-line buffer from -8.7 to +540.1 ps, of the unpacker
+       from +240.7 to +272.8 ps
    * - ``kd_pack_plan``: drop the planner variant for a flit with LL in beat 0
      - about 19,000 cells and 2,400 um2 (20% of the packer)
      - an LL message that arrives after the plan forces a new plan or waits a flit, which moves LL latency
@@ -928,8 +984,7 @@ of them, which are unchanged, and ``AO22`` is again the most common cell of the 
 saving still falls short of the estimate of about 15,000 cells. The submodules, whose RTL did not change,
 came out at 54,214, 55,391 and 54,027 cells in the three runs (before, 2:1 stages, 4:1 stages).
 
-Of the remaining cuts we would take the shared fragment front end of ``kd_rx_msgbuf``. The two-bank RAM
-saves cells but costs more macro area than it saves.
+The two-bank RAM saves cells but costs more macro area than it saves.
 
 Gate-level results
 ------------------
@@ -1269,9 +1324,8 @@ off. ``kd_flit_packer`` holds 29,182 cells of its own around ``kd_pack_plan`` an
 this flow does not build. Both are to be tried whole, as larger units, after the others, because the
 largest run so far held 16.5 GB on a machine of 23 GB that other jobs share.
 
-The class buffers differ only in depth and in the constant their fragment class is compared with, so one
-buffer of each depth stands for all eight: ``kd_rx_msgbuf`` with its defaults (``CL_WREQ``, 128 lines) and
-``kd_rx_msgbuf.rreq`` (``CL_RREQ``, 32 lines). Synthesis of the second maps its lines to 12
+The class buffers differ only in depth, so one buffer of each depth stands for all eight: ``kd_rx_msgbuf``
+with its defaults (128 lines, as for ``CL_WREQ``) and ``kd_rx_msgbuf.rreq`` (32 lines, as for ``CL_RREQ``). Synthesis of the second maps its lines to 12
 ``fakeregfile_32x46``. The eight ``kd_tx_msgq`` and the two ``kd_rs_fast`` are instantiated with their
 defaults.
 

@@ -25,7 +25,7 @@ Failing tests and missed targets
        9.7 cycles after the decoder status against 2. A flit whose CRC term takes two passes leaves the
        decoder 4 cycles after its status, its line can lie in any of the four beats, and
        ``kd_rx_unpack`` needs 3 cycles from a beat to the RAM write (segment walk, fragment packing, then
-       the flit decision with the line rotation). The excess lies in those stages and in the 2 cycles for
+       the flit decision with the line rotation and the line plan). The excess lies in those stages and in the 2 cycles for
        which the decoder holds the beats of a two-pass flit. The stage printout is in
        ``dv/tb/tb_credit_loop.svh``.
    * - ``rs_dec_reset`` on seed 3
@@ -195,9 +195,10 @@ Weaknesses found by reasoning or probes
        word. ``link_rx_stale_up`` brings the link up four times with six old flits in the decoder (24
        refused joins on each of seeds 1 to 3), and the ``ll_join`` proof reaches a refused join within its
        13 steps. One case is still open in the receive unit: a flit decided before the link-up, or in its
-       cycle, whose corrected beats reach ``kd_rx_unpack`` after it still writes its lines into the class
-       buffers that the link-up cleared, and a control flit decided in that cycle still passes its switch
-       word on (Z1 in ``design_review.rst``). At the ports the next ``init`` comes at least about 416
+       cycle, whose corrected beats have not reached the line plan of ``kd_rx_unpack`` by then still
+       writes its lines into the class buffers that the link-up cleared, and a control flit decided in
+       that cycle still passes its switch word on (Z1 in ``design_review.rst``). The beat in the plan
+       stage in the link-up cycle writes none (F6). At the ports the next ``init`` comes at least about 416
        cycles after the abort, and the assertions ``a_init_drained`` and ``a_init_rx_idle`` of
        ``kd_adapter`` check that the receive path has drained and is idle by then. ``e2e_basic``,
        ``down_storm``, ``down_storm.d32``, ``retrain_replay_ll``, ``ll_in_replayed_flit`` and
@@ -279,6 +280,15 @@ Weaknesses found by reasoning or probes
        bursts of one per cycle, which queue two-pass CRC terms (see the verdict latency row above). The
        ``a_decision_ready`` failure reported for an earlier version of the model was not reproduced
        (``design_review.rst``, S2).
+   * - Line limit in the receive unit tests
+     - The packer models of ``tb_kd_link_rx`` and ``tb_kd_rx_msgbuf`` limit the lines a flit starts per
+       class (credit units) to four, where ``interface.rst`` and the packer limit the lines it writes
+       (filled, or ended by a message end). A flit of these models can write more than four lines of a
+       class, and a flit of the packer can start more than four. A receive check of the rule
+       (``a_lines_per_flit``) therefore fired in ``link_rx_random`` and ``link_rx_unpack`` counted as
+       written lines, and in ``e2e_basic`` and ``down_storm`` counted as started lines, so it was not
+       kept. The write queue bound of the class buffers rests on the written lines; ``a_wq_no_overflow``
+       has not fired in these tests. The ``rx_msgbuf`` proof limits written lines, as the rule does.
    * - AXI drain holds the link
      - The next bring-up waits for the AXI drain of the last link-down, so a local manager that holds
        ``RREADY`` or ``BREADY`` low, or never sends the W beats of an accepted write, keeps the link down.

@@ -161,7 +161,7 @@ loss lies in the mapping of the fast path itself, whose RTL did not change.
 | `kd_axi_bridge` | 145,263 | 79,652 | +346 ps |
 | `kd_link_tx` | 216,193 (-24.3 ps, `i_ll_valid` paths, commit 170c83e) | 228,811 and 144 register files (commit ef98b89, with the fill turn) | +262.5 ps |
 | `kd_flit_packer` | 94,379 (-498 ps) | 83,893 (commit c47cf76, with the word rotation and the WRR turn) | +274.8 ps |
-| `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 31,801 and 9 register files (output stage in the RAM read register) | +335.0 ps |
+| `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 25,387 and 9 register files (output stage in the RAM read register, lines planned in `kd_rx_unpack`, which grew from 28,963 to 34,710 cells) | +710.7 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
 | `kd_rs_dec` | 208,160 and 14 register files (+448 ps, earlier RTL) | 208,942 and 14 register files (commit 45a2fe0) | +7.6 ps |
