@@ -74,7 +74,8 @@ Unit tests
        halves with the LL window, and six aborts in the cycle after a window decision whose message must be
        sent first after the retrain
    * - ``link_rx_unpack``, ``link_rx_msgbuf``, ``link_rx_repeat``, ``link_rx_quick_up``,
-       ``link_rx_ll_number``, ``link_rx_ll_reorder``, ``link_rx_stale_up``, ``link_rx_win_lookalike``
+       ``link_rx_ll_number``, ``link_rx_ll_reorder``, ``link_rx_stale_up``, ``link_rx_win_lookalike``,
+       ``link_rx_random.short_reset``
      - ``kd_link_rx``
      - every acceptance case, NAK once per episode, a corrupted header, LL verdict cases, out-of-order
        statuses, three segment headers in a beat, line writes from short messages; payload and idle flits
@@ -89,7 +90,12 @@ Unit tests
        share it. ``link_rx_stale_up`` brings the link up four times with six flits of the old link still
        in the decoder (LL, payload with sequence 0, control, uncorrectable), which are refused while the
        new link reuses their message and sequence numbers; type 1 flits read at x8 with window-shaped data in
-       words 32 and 33, which must give no window copy
+       words 32 and 33, which must give no window copy. ``link_rx_random.short_reset`` holds the reset in
+       mid-traffic for one cycle. ``link_rx_msgbuf`` drives the line plan with one class buffer, adds
+       ``init`` in the cycle a line-closing fragment is planned and in the cycle its plan is applied, and one
+       short message into the empty buffer. With ``+TRACE=<file>`` the receive testbenches write the line
+       ports, the freed counts and the RAM writes of the class buffers every cycle, to compare two versions
+       of the RTL
    * - ``bridge_axi``, ``bridge_stream``, ``bridge_ll``
      - ``kd_axi_bridge``, ``kd_stream``, ``kd_ll_port``
      - AXI bursts with mixed IDs and backpressure, 32 outstanding, link-down at every stage; stream
@@ -622,8 +628,6 @@ and the row fails when the proof does not close.
   the same result for every active codeword. The other shows that the Chien and Forney stages give the same
   verdicts when their input differs only for inactive codewords. Both proofs together take about 7
   minutes.
-- Mutant 13 (one more pass of a loop in ``kd_rx_msgbuf`` that acts only on a third fragment of one class in a
-  beat, which the segment rules exclude) is waived.
 - Mutant 3 (in ``kd_rs_enc``) is waived. It changes only parity symbols 8 to 15 in the 8-parity and FEC-off
   modes, which ``kd_tx_fec`` never writes into the flit.
 - Mutant 28 (all-ones payload in DOWN and READY) is killed by ``lane_train_switch``, which checks that every
@@ -641,7 +645,7 @@ alignment rule of ``kd_lane_err``, with the same outcome. The rows of ``kd_rs_de
 of row 21 (20, 22 and 23 killed, 21 proved). After the runner learned the SymbiYosys proofs, rows 10, 16 and
 30 were proved again through its proof path, and row 26 with ``scripts/mutants.py equiv`` and two eqy jobs in
 839 seconds. Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 to 29 and 31 are killed, rows 10, 16, 21,
-26 and 30 are proved equivalent, and rows 3 and 13 are waived. No row survives without a proof or a waiver.
+26 and 30 are proved equivalent, and row 3 is waived. No row survives without a proof or a waiver.
 
 Two rows left the table when their lines left the RTL. Row 12 named a line of ``kd_rx_unpack`` that moved
 into ``kd_rx_order`` with the in-order flit decisions, and row 31 named the quantum line of the WRR turn,
@@ -649,6 +653,11 @@ which the WRR change rewrote. Rows 32 (``kd_rx_order``, against ``link_rx_random
 against ``link_tx_wrr``) were drawn in their place with ``scripts/mutants.py draw``. Row 32 is killed and
 row 33 is proved equivalent. The rows of ``kd_link_rx`` (11, 13 and 32) ran again with
 ``scripts/mutants.py run --unit kd_link_rx`` on the merged design (11 and 32 killed, 13 waived).
+
+Row 13 left the table when the line plan removed the fragment steps of ``kd_rx_msgbuf``. Row 34
+(``kd_ll_join``, ``o_idle``, against ``link_rx_random``) was drawn in its place with ``scripts/mutants.py
+draw --count 1`` over the files of ``rtl/link_rx``. ``scripts/mutants.py run --unit kd_link_rx`` on the
+design with the plan killed rows 11, 32 and 34.
 
 Formal proofs
 -------------
