@@ -121,6 +121,7 @@ module tb_kd_link_rx;
   int errors = 0;
   string test_name;
   int seed = 1;
+  int reset_cycles = 5;  // length of the reset in mid-traffic of link_rx_random
   bit tb_reset;
 
   flit_c tx_q[$];
@@ -161,6 +162,45 @@ module tb_kd_link_rx;
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+  end
+
+  // LINE TRACE
+  // With +TRACE=<file> every cycle writes the line ports, the freed counts and the RAM writes of the
+  // class buffers, so that two versions of the RTL can be compared cycle by cycle.
+  logic [NUM_CLASSES-1:0] trace_wr_en;
+  logic [NUM_CLASSES-1:0][7:0] trace_wr_addr;
+  int trace_fd = 0;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_trace
+    assign trace_wr_en[c]   = dut.g_class[c].u_msgbuf.ram_wr_en;
+    assign trace_wr_addr[c] = 8'(dut.g_class[c].u_msgbuf.ram_wr_addr_r);
+  end
+
+  // Bytes of a line beyond its byte count carry no data, so they are left out
+  function automatic kd_line_t trace_line(kd_line_t line);
+    kd_line_t r;
+    r = line;
+    for (int b = 0; b < LINE_W / 8; b++) if (b > int'(line.bytes)) r.data[8*b+:8] = '0;
+    return r;
+  endfunction
+
+  initial begin
+    string trace_file;
+    if ($value$plusargs("TRACE=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
+  end
+
+  always @(posedge i_clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d %b", cycle, i_rst_n);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        $fwrite(trace_fd, " %b%b %h %b %h", o_cls_valid[c], i_cls_ready[c], o_freed_count[c],
+                trace_wr_en[c], trace_wr_addr[c]);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (o_cls_valid[c] && i_cls_ready[c]) $fwrite(trace_fd, " line%0d %h", c, trace_line(o_cls_line[c]));
+      end
+      $fwrite(trace_fd, "\n");
+    end
   end
 
   // RAW BEAT DRIVER
@@ -552,7 +592,7 @@ module tb_kd_link_rx;
 
   always @(posedge i_clk) begin
     if (i_rst_n && dut.u_unpack.i_beat_valid && (&dut.u_unpack.walk_hdr)) three_header_beats++;
-    if (i_rst_n && dut.g_class[2].u_msgbuf.done_count == 3'd3) three_line_beats++;
+    if (i_rst_n && dut.g_class[2].u_msgbuf.push_count == 2'd3) three_line_beats++;
     if (i_rst_n && dut.u_unpack.short_valid_r[FLIT_BEATS-2] && dut.u_unpack.c_valid_r &&
         dut.u_unpack.c_idx_r == '0) begin
       release_meets_beat0++;
@@ -724,6 +764,7 @@ module tb_kd_link_rx;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "link_rx_unpack";
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
     void'($urandom(seed));
     i_rst_n = 1'b0;
     i_rx_en = 1'b1;

@@ -116,7 +116,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
 | RTL line and branch coverage over the passing tests | 99.5% (4,179 of 4,199) and 98.4% (16,736 of 17,010) | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
-| mutants killed, proved equivalent, waived, open | 22, 6, 2, 0 | all killed or proved, at most 2 waived | `make mutants` |
+| mutants killed, proved equivalent, waived, open | 23, 6, 1, 0 | all killed or proved, at most 2 waived | `make mutants` |
 
 The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) ran every top-level test of commit 376249f
 on seeds 1 to 10, 654 runs in all (a test with a fixed seed in `dv/tests.list` runs once). 620 passed, 31
@@ -162,7 +162,7 @@ loss lies in the mapping of the fast path itself, whose RTL did not change.
 | `kd_axi_bridge` | 145,263 | 79,652 | +346 ps |
 | `kd_link_tx` | 216,193 (-24.3 ps, `i_ll_valid` paths, commit 170c83e) | 228,811 and 144 register files (commit ef98b89, with the fill turn) | +262.5 ps |
 | `kd_flit_packer` | 94,379 (-498 ps) | 91,156 (commit 446e3a5, own logic split into `kd_pack_slot` and `kd_pack_assembly`; 88,437 with +223.2 ps on commit ef3311b, before the split) | +310.2 ps |
-| `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 31,801 and 9 register files (output stage in the RAM read register) | +335.0 ps |
+| `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 25,387 and 9 register files (output stage in the RAM read register, lines planned in `kd_rx_unpack`, which grew from 28,963 to 34,710 cells) | +710.7 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
 | `kd_rs_dec` | 208,160 and 14 register files (+448 ps, earlier RTL) | 208,942 and 14 register files (commit 45a2fe0) | +7.6 ps |
