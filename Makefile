@@ -59,7 +59,7 @@ gatesim_cells:
 
 # Runs tests in Verilator with the netlist of UNIT in place of its RTL, synthesizing UNIT first if needed.
 # With FROM=<module>, the instance of UNIT is taken out of the netlist of make synth UNIT=<module>.
-# With NETSIM_BLOCKS=<cells>, every netlist module of at least that many cells is verilated on its own.
+# With NETSIM_BLOCKS=<cells>, every netlist module of at least that many cells is built as a Verilator library of its own.
 netsim:
 	bash syn/run_netsim.sh "$(UNIT)" "$(TEST)" "$(SEED)" "$(BUILD_JOBS)" "$(PHY_DLY)" "$(FROM)" "$(NETSIM_BLOCKS)"
 

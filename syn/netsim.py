@@ -66,14 +66,26 @@ def extract(netlist, unit, top, out):
     return chosen, len(kept)
 
 
-def split_blocks(netlist, top, work, min_cells):
-    """Write one file per module of the netlist and a control file that verilates the large ones apart.
+def write_if_changed(path, text):
+    """Write a file only when its text changes, so that make rebuilds only what depends on it."""
+    if os.path.exists(path):
+        with open(path) as handle:
+            if handle.read() == text:
+                return
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
+def split_blocks(root, netlist, top, work, min_cells):
+    """Write one file per module of the netlist and a makefile that builds the large ones as libraries.
 
     Verilator flattens a design before it optimizes it, and on a netlist of a million cells its inlining
     and scope passes grow faster than the cell count. Each module of at least min_cells cells becomes a
-    hierarchical block, verilated on its own. Escaped names (unit$top.u_name) are renamed to plain
-    identifiers, because the block wrappers that Verilator writes carry plain names only. The modules are
-    read from a library folder, so each block reads the files of its own modules and not the whole netlist.
+    block, verilated on its own with --lib-create from its own module files and the wrappers of the blocks
+    below it. The test build then reads the wrapper of each block in place of its modules and links its
+    library. Verilator's own --hierarchical build is not used, because it passes the whole file list of the
+    test to every block, and the testbench then pulls the whole netlist into each of them. Escaped names
+    (unit$top.u_name) are renamed to plain identifiers, because a library is named after its module.
     """
     with open(netlist) as handle:
         text = handle.read()
@@ -86,28 +98,88 @@ def split_blocks(netlist, top, work, min_cells):
     if top not in bodies:
         sys.exit("netsim: %s defines no module %s" % (netlist, top))
 
+    # MODULE FILES
     folder = os.path.join(work, "netlist")
-    if os.path.isdir(folder):
-        for old in os.listdir(folder):
-            os.unlink(os.path.join(folder, old))
     os.makedirs(folder, exist_ok=True)
-    blocks = []
+    for old in os.listdir(folder):
+        if old[:-2] not in bodies:
+            os.unlink(os.path.join(folder, old))
+    children = {}
+    cells = {}
     for name, body in bodies.items():
-        with open(os.path.join(folder, name + ".v"), "w") as handle:
-            handle.write(body + "\n")
-        cells = sum(1 for cell in INSTANCE_LINE.findall(body) if cell not in bodies)
-        if name != top and cells >= min_cells:
-            blocks.append((cells, name))
+        write_if_changed(os.path.join(folder, name + ".v"), body + "\n")
+        instances = INSTANCE_LINE.findall(body)
+        children[name] = sorted(set(cell for cell in instances if cell in bodies))
+        cells[name] = sum(1 for cell in instances if cell not in bodies)
+    blocks = set(name for name in bodies if name != top and cells[name] >= min_cells)
 
-    control = os.path.join(work, "blocks.vlt")
-    with open(control, "w") as handle:
-        handle.write("`verilator_config\n")
-        handle.write("// netlist sha1 %s, %d modules\n" % (digest, len(bodies)))
-        for cells, name in sorted(blocks, reverse=True):
-            handle.write('hier_block -module "%s"  // %d cells\n' % (name, cells))
-    print("netsim: %d modules in %s, %d of them verilated as blocks of at least %d cells"
-          % (len(bodies), folder, len(blocks), min_cells))
-    return ["--hierarchical", "-y " + folder, "+libext+.v", control]
+    def below(name):
+        """Modules under name down to the next blocks, and those blocks."""
+        modules, inner, pending = [], [], list(children[name])
+        while pending:
+            child = pending.pop()
+            if child in modules or child in inner:
+                continue
+            if child in blocks:
+                inner.append(child)
+            else:
+                modules.append(child)
+                pending += children[child]
+        return sorted(modules), sorted(inner)
+
+    # BLOCK LIBRARIES
+    sys.path.insert(0, os.path.join(root, "scripts"))
+    from run_tests import VERILATOR_FLAGS
+    flags = ["--cc", "--build"] + [flag for flag in VERILATOR_FLAGS if flag != "--binary"]
+    models = [os.path.join(root, CELL_MODELS), os.path.join(root, MACRO_MODELS)]
+    stamp = os.path.join(work, "block_flags.txt")
+    write_if_changed(stamp, " ".join(flags) + "\n")
+
+    def library(name):
+        return os.path.join(work, "blocks", "V" + name, "lib%s.a" % name)
+
+    def wrapper(name):
+        return os.path.join(work, "blocks", "V" + name, name + ".sv")
+
+    rules = []
+    for name in sorted(blocks):
+        modules, inner = below(name)
+        sources = [os.path.join(folder, name + ".v")] + [wrapper(block) for block in inner] + models
+        # The wrapper of an inner block comes with its library
+        depends = [sources[0]] + models + [os.path.join(folder, module + ".v") for module in modules]
+        depends += [library(block) for block in inner] + [stamp]
+        mdir = os.path.dirname(library(name))
+        command = (["verilator"] + flags + ["--lib-create", name, "--prefix", "V" + name, "--top-module", name,
+                                            "-Mdir", mdir, "-j", "1"] + sources +
+                   ["-y", folder, "+libext+.v"])
+        rules.append("%s: %s\n\t@mkdir -p %s\n\t@echo 'netsim: building block %s'\n\t@cd %s && %s > %s.log 2>&1 || "
+                     "{ tail -n 20 %s.log; echo 'netsim: block %s failed'; exit 1; }\n"
+                     % (library(name), " ".join(depends), mdir, name, root,
+                        " ".join(shlex.quote(f) for f in command), mdir, mdir, name))
+
+    # Libraries link after the libraries that call them
+    order = []
+
+    def visit(name):
+        if name in order:
+            return
+        for block in below(name)[1]:
+            visit(block)
+        order.append(name)
+    for name in sorted(blocks):
+        visit(name)
+    order.reverse()
+
+    makefile = os.path.join(work, "blocks.mk")
+    write_if_changed(makefile, "# netlist sha1 %s, %d modules, %d blocks\n\nall: %s\n\n%s"
+                     % (digest, len(bodies), len(blocks), " ".join(library(name) for name in order),
+                        "\n".join(rules)))
+    largest = max(blocks, key=lambda name: cells[name], default=top)
+    print("netsim: %d modules in %s, %d of them built as libraries of at least %d cells (largest %s, %d cells)"
+          % (len(bodies), folder, len(blocks), min_cells, largest, cells[largest]))
+    visible = below(top)[1]
+    return ([wrapper(name) for name in visible] + [library(name) for name in order] +
+            ["-y " + folder, "+libext+.v"])
 
 
 def main():
@@ -121,7 +193,7 @@ def main():
     parser.add_argument("--from-top", default="",
                         help="the netlist is of this larger module; take the instance of the unit out of it")
     parser.add_argument("--blocks", type=int, default=0,
-                        help="verilate every netlist module of at least this many cells as its own block (0: off)")
+                        help="build every netlist module of at least this many cells as its own library (0: off)")
     args = parser.parse_args()
 
     if args.from_top and args.from_top != args.unit:
@@ -152,7 +224,8 @@ def main():
     os.makedirs(args.work, exist_ok=True)
     netlist_lines = [os.path.abspath(args.netlist)]
     if args.blocks > 0:
-        netlist_lines = split_blocks(args.netlist, args.unit, os.path.abspath(args.work), args.blocks)
+        netlist_lines = split_blocks(os.path.abspath(args.root), args.netlist, args.unit,
+                                     os.path.abspath(args.work), args.blocks)
     lists = {}
     out = []
     for name in wanted:

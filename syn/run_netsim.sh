@@ -31,6 +31,11 @@ list=$work/tests_${tests//,/_}.list
 python3 "$root/syn/netsim.py" --root "$root" --unit "$unit" --tests "$tests" --netlist "$netlist" --work "$work" \
   --out "$list" --from-top "$from" --blocks "$blocks"
 
+# BLOCK LIBRARIES
+if [ "$blocks" -gt 0 ]; then
+  make -f "$work/blocks.mk" -j "$build_jobs" all
+fi
+
 # BUILD AND RUN
 # No known-failure list applies, so any failing test fails the target
 : > "$work/known_failures.list"
