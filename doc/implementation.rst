@@ -1057,30 +1057,104 @@ inlining. Lower optimization and fewer passes therefore help little, and ``-O0``
 hierarchical block is verilated on its own, so the cost grows with the largest block and not with the whole
 netlist. The blocks of the table took 20 to 40 s of CPU time each and the top level 3.5 s.
 
-``make netsim NETSIM_BLOCKS=<cells>`` builds this way. ``syn/netsim.py`` writes every module of the netlist
-to its own file under ``build/netsim/<unit>/netlist/``, which Verilator reads as a library (``-y``), renames
-the escaped module names to plain identifiers, and marks every module of at least that many cells as a
-hierarchical block in ``build/netsim/<unit>/blocks.vlt``. The renaming is needed because Verilator names the
-wrapper of a block after a plain form of the module name. With the escaped names kept, the top level was
-built flat beside the blocks. ``make netsim UNIT=kd_tx_fec TEST=fec_tx SEED=1 BUILD_JOBS=2
-NETSIM_BLOCKS=5000`` passed this way (three blocks, build 12 minutes on the loaded machine, largest process
-346 MB). The default, ``NETSIM_BLOCKS=0``, keeps the flat build of the earlier runs.
+The second attempt used Verilator's own hierarchical build (``--hierarchical``), with every netlist
+module of at least ``NETSIM_BLOCKS`` cells marked as a hierarchical block. ``make netsim UNIT=kd_tx_fec
+TEST=fec_tx SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000`` passed that way (three blocks, build 12 minutes on the
+loaded machine, largest process 346 MB).
 
-The second attempt, ``make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000``
-with ``KD_NETLIST`` at the netlist of commit 1d72e96, has not completed either, so no test has passed on
-the whole netlist. ``syn/netsim.py`` split the netlist into 202 modules and marked 55 of them as blocks.
-Verilator read ``tb_top`` with both adapters, planned the blocks and started the first two in about four
-minutes, at up to 9.6 GB resident. Each block run then reached 5.4 GB. A block is verilated with the same
-file list as the test, and the testbench files in it instantiate ``kd_adapter``, so Verilator loads the
-whole netlist from the library folder for every block, small or large. We stopped the build after seven
+On the whole design, ``make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000``
+with ``KD_NETLIST`` at the netlist of commit 1d72e96 did not complete either. ``syn/netsim.py`` split the
+netlist into 202 modules and marked 55 of them as blocks. Verilator read ``tb_top`` with both adapters,
+planned the blocks and started the first two in about four minutes, at up to 9.6 GB resident. Each block
+run then reached 5.4 GB. Verilator verilates a hierarchical block with the whole file list of the test, and
+the testbench files in it instantiate ``kd_adapter``, so every block, small or large, loaded the whole
+netlist from the library folder. We stopped the build after seven
 minutes, before any block had finished and before any C++ was compiled, because swap had reached 14.7 of
 16 GB beside the gate-level check of the whole design and the jobs of others.
 
-The build can only finish once each block reads its own modules alone. Passing the testbench files as a
-library (``-v``) does not help, because in a small trial Verilator still loaded every module that a library
-module instantiates. A file list per block, without the testbench, is needed instead, for example by
-building each block as its own library with ``--lib-create`` and linking the libraries into ``tb_top``.
-This is not done, so the whole-netlist test remains a known miss after two attempts.
+``make netsim NETSIM_BLOCKS=<cells>`` now builds every block as a Verilator library of its own
+(``--lib-create``), so that a block reads only its own modules:
+
+- ``syn/netsim.py`` writes every module of the netlist to its own file under
+  ``build/netsim/<unit>/netlist/`` and renames the escaped module names to plain identifiers, because a
+  library is named after its module.
+- Every module of at least that many cells is a block. Its rule in ``build/netsim/<unit>/blocks.mk`` runs
+  Verilator with the flags of ``make test`` on the block's own module file, the wrappers of the blocks below
+  it and the cell and macro models. Its smaller submodules come from the netlist folder (``-y``).
+- ``make -j BUILD_JOBS`` runs these rules before the test build, with one C++ job per block. A block is
+  built again only when one of its files changes.
+- The test build reads the wrapper of each block under the unit in place of its modules and links the
+  libraries.
+
+The testbench is never part of a block build, so no block sees ``kd_adapter``. Passing the testbench files
+as a library (``-v``) to the hierarchical build had not helped, because in a small trial Verilator still
+loaded every module that a library module instantiates. The default, ``NETSIM_BLOCKS=0``, keeps the flat
+build of the first attempt.
+
+We ran the two smaller cases on netlists of commit ef3311b. In the second, both adapters of ``tb_top``
+take the ``kd_link_tx`` netlist, whose blocks sit three deep (``kd_flit_packer`` holds ``kd_pack_plan``,
+which holds ``kd_pack_offer`` and both ``kd_pack_beat``). A block took 27 to 143 s, of which Verilator itself
+used 5 to 25 s and the C++ build the rest, at a load average of 13 to 16 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make netsim``
+     - netlist (cells)
+     - blocks
+     - wall time
+     - largest process
+     - result
+   * - ``UNIT=kd_tx_fec TEST=fec_tx SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000``
+     - ``kd_tx_fec`` (39,828)
+     - 3
+     - 3 min 47 s
+     - 0.54 GB
+     - pass
+   * - ``UNIT=kd_link_tx TEST=e2e_basic SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000``
+     - ``kd_link_tx`` (234,068)
+     - 13
+     - 14 min 42 s in two starts, of which 5 min 35 s for ``tb_top``
+     - 1.9 GB (``tb_top`` build)
+     - pass, 22,360 cycles in 13 s
+
+The wall times include the test build and run. The first start of the ``kd_link_tx`` run stopped on an error
+of the makefile after eight blocks, which was fixed before the second start.
+
+The third attempt on the whole design passed: ``make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1
+BUILD_JOBS=2 NETSIM_BLOCKS=5000`` with ``KD_NETLIST`` at the netlist of commit 7eb534c (1,048,640 cells) in
+both adapters of ``tb_top``. The testbench, the cell models and the macro models came from commit ef3311b,
+and 7eb534c changes none of them. ``syn/netsim.py`` split the netlist into 202 modules, of which 55 became blocks
+with 1,022,471 cells between them. ``kd_adapter`` itself holds 345 cells, and 26,169 cells sit in modules
+below the block size. Every block read its own modules alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - memory (Verilator's report)
+   * - 55 block libraries, two at a time
+     - about 47 min in four starts (below)
+     - 1.12 GB at most (``kd_rs_bm``, 77,376 cells, 438 s)
+   * - ``tb_top`` build
+     - 96 s
+     - 0.83 GB
+   * - ``e2e_basic``, 22,360 cycles
+     - 87 s
+     - 91 MB
+
+The test passed with 0 errors. Its log up to the pass line (44 lines, with every counter, scoreboard line
+and the cycle count) is the same as that of the run with only the ``kd_link_tx`` netlist above. The build log of ``tb_top``
+holds 64 ``TIMESCALEMOD``, 18 ``UNOPTFLAT``, 3 ``SIDEEFFECT`` and 1 ``SYMRSVDWORD`` warnings. A block other
+than ``kd_rs_bm`` took 31 to 203 s.
+
+Two or three layouts and a whole-design synthesis shared the machine, so we ran the build under a limit of
+9 GB of virtual memory per process and stopped it whenever swap use on the machine passed 8 GB. That
+happened three times, after 16, 12 and 8 minutes of building, while no process of the build exceeded
+1.2 GB. We resumed it each time by running ``blocks.mk`` and the test runner on the files that
+``syn/netsim.py`` had written, and make kept the libraries already built. The last start built the
+remaining 23 blocks in 11 minutes and then ran the test.
 
 Layout results
 --------------

@@ -124,16 +124,6 @@ Features not yet built
 
    * - item
      - reason
-   * - Tests on the whole netlist
-     - ``make netsim`` runs unit and top-level tests in Verilator with the netlist of one unit in place of
-       its RTL (``kd_regs``, ``kd_tx_fec`` and ``kd_rs_dec``, the first two also inside ``tb_top``). No test has
-       passed on the netlist of the whole design, a miss after two attempts. ``tb_top`` elaborates on it with
-       its internal probes left out under ``KD_NETSIM``. The flat build of ``e2e_basic`` on the netlist of
-       commit 376249f was stopped after 28 minutes inside Verilator at 10.6 GiB, before any C++ was written.
-       The build with ``NETSIM_BLOCKS=5000`` on the netlist of commit 1d72e96 was stopped after seven minutes,
-       because every one of its 55 blocks reads the whole netlist (5.4 GB each) and swap was nearly full
-       (``implementation.rst``). On a netlist the unit's RTL assertions are
-       absent, and ``regs_apb`` leaves out its counter saturation step. ``DFFASRHQNx1`` has no cell model.
    * - LL window in the formal proof
      - The x8 tasks of the ``ll_join`` proof take message numbers 0 to 3 only, because free numbers took
        more than five minutes for a single step. A restart of the window and the wrap of 16-bit numbers
@@ -319,3 +309,9 @@ Weaknesses found by reasoning or probes
        minutes with six eqy jobs on an idle machine, and the two proofs of row 21 about 7 minutes with two
        tasks at a time. The proof of row 21 joins its two parts by an argument read from ``kd_rs_dec``, not
        by a machine-checked step (``formal.rst``).
+   * - Tests on the whole netlist
+     - ``e2e_basic`` on seed 1 is the only top-level test that has passed on the netlist of the whole design
+       (commit 7eb534c, ``make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1 BUILD_JOBS=2
+       NETSIM_BLOCKS=5000``, ``implementation.rst``). A netlist run leaves out the internal probes of
+       ``tb_top`` under ``KD_NETSIM`` and the unit's RTL assertions, and ``regs_apb`` leaves out its counter
+       saturation step. ``DFFASRHQNx1`` has no cell model.

@@ -672,9 +672,10 @@ with the same flags and pass rule, from random initial state, and with no known-
 test, a failed build, a missing netlist or a missing model fails the target.
 
 The run has no delays. It checks the mapped logic, the macros and reset, not timing. The Verilator build
-is slow on a netlist. ``NETSIM_BLOCKS=<cells>`` verilates every netlist module of at least that many cells
-as a hierarchical block (``implementation.rst``). With two or three C++ jobs on a loaded machine it took 11 minutes for ``kd_tx_fec``,
+is slow on a netlist. With two or three C++ jobs on a loaded machine it took 11 minutes for ``kd_tx_fec``,
 34 minutes for ``kd_rs_dec`` and 5 to 22 minutes for ``tb_top`` with one unit's netlist.
+``NETSIM_BLOCKS=<cells>`` builds every netlist module of at least that many cells as a Verilator library of
+its own, which the test build links (``implementation.rst``).
 
 To see that a run reads the netlist, we changed one ``XOR2x2`` cell of the ``CNT_CORRECTED`` counter into
 ``XNOR2x2`` in a copy of the ``kd_regs`` netlist, as a deliberate test bug, and passed the copy with
@@ -707,10 +708,9 @@ What a netlist run leaves out
   all ones. Every other step of ``regs_apb`` runs.
 - ``tb_top`` reaches into ``u_link_tx``, ``u_link_rx``, ``u_rs_dec`` and wires of ``kd_adapter`` by name for
   its credit loop probes, drain and hold checks and part of its cover points. Those references sit under
-  ``ifndef KD_NETSIM`` and are left out of every netlist build (``implementation.rst``). ``tb_top`` elaborates
-  on the netlist of the whole design, but no top-level test has run on it, because its Verilator build has
-  not finished. ``make netsim UNIT=kd_tx_fec TEST=e2e_basic`` puts the ``kd_tx_fec`` netlist into both
-  adapters.
+  ``ifndef KD_NETSIM`` and are left out of every netlist build (``implementation.rst``). ``e2e_basic`` is
+  the only top-level test that has run on the netlist of the whole design. ``make netsim UNIT=kd_tx_fec
+  TEST=e2e_basic`` puts the ``kd_tx_fec`` netlist into both adapters.
 
 Results
 ~~~~~~~
@@ -734,6 +734,18 @@ Results
      - ``fec_tx``
      - 1
      - pass
+   * - ``kd_tx_fec`` (39,828), three block libraries (``NETSIM_BLOCKS=5000``)
+     - ``fec_tx``
+     - 1
+     - pass
+   * - ``kd_link_tx`` (234,068), 13 block libraries, in both adapters of ``tb_top``
+     - ``e2e_basic``
+     - 1
+     - pass, 22,360 cycles
+   * - ``kd_adapter`` (1,048,640), 55 block libraries, in both adapters
+     - ``e2e_basic``
+     - 1
+     - pass, 22,360 cycles, netlist of commit 7eb534c
    * - ``kd_rs_dec`` (208,160, 14 register files)
      - ``rs_dec_rand``
      - 1, 2
