@@ -1108,7 +1108,7 @@ used 5 to 25 s and the C++ build the rest, at a load average of 13 to 16 on 8 co
    * - ``UNIT=kd_tx_fec TEST=fec_tx SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000``
      - ``kd_tx_fec`` (39,828)
      - 3
-     - 3 min 47 s
+     - 2 min 52 s
      - 0.54 GB
      - pass
    * - ``UNIT=kd_link_tx TEST=e2e_basic SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000``
@@ -1155,6 +1155,34 @@ happened three times, after 16, 12 and 8 minutes of building, while no process o
 1.2 GB. We resumed it each time by running ``blocks.mk`` and the test runner on the files that
 ``syn/netsim.py`` had written, and make kept the libraries already built. The last start built the
 remaining 23 blocks in 11 minutes and then ran the test.
+
+We then ran three more tests on the same build, through the test runner with a test list of the form that
+``syn/netsim.py`` writes, two at a time (3 min 33 s in all, largest process 0.10 GB). All three passed with
+the figures that the README gives for the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - cycles
+     - run (s)
+     - result
+   * - ``fec16_storm.req``
+     - 3, ``PHY_DLY=32``
+     - 22,485
+     - 114
+     - pass, verdicts within 10 cycles (two errors) and 24 cycles (any correctable pattern)
+   * - ``mode_walk.req``
+     - 5
+     - 32,251
+     - 149
+     - pass, longest switch gap 48 cycles
+   * - ``ll_cut``
+     - 11
+     - 21,696
+     - 99
+     - pass, LL latency 13 cycles, verdict 10 cycles
 
 Layout results
 --------------

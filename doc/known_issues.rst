@@ -310,8 +310,9 @@ Weaknesses found by reasoning or probes
        tasks at a time. The proof of row 21 joins its two parts by an argument read from ``kd_rs_dec``, not
        by a machine-checked step (``formal.rst``).
    * - Tests on the whole netlist
-     - ``e2e_basic`` on seed 1 is the only top-level test that has passed on the netlist of the whole design
-       (commit 7eb534c, ``make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1 BUILD_JOBS=2
-       NETSIM_BLOCKS=5000``, ``implementation.rst``). A netlist run leaves out the internal probes of
+     - Four top-level tests have passed on the netlist of the whole design (commit 7eb534c), each on one
+       seed: ``e2e_basic`` (``make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1 BUILD_JOBS=2
+       NETSIM_BLOCKS=5000``), then ``fec16_storm.req``, ``mode_walk.req`` and ``ll_cut`` on the same build
+       (``implementation.rst``). The other top-level tests have not run on it. A netlist run leaves out the internal probes of
        ``tb_top`` under ``KD_NETSIM`` and the unit's RTL assertions, and ``regs_apb`` leaves out its counter
        saturation step. ``DFFASRHQNx1`` has no cell model.

@@ -708,9 +708,10 @@ What a netlist run leaves out
   all ones. Every other step of ``regs_apb`` runs.
 - ``tb_top`` reaches into ``u_link_tx``, ``u_link_rx``, ``u_rs_dec`` and wires of ``kd_adapter`` by name for
   its credit loop probes, drain and hold checks and part of its cover points. Those references sit under
-  ``ifndef KD_NETSIM`` and are left out of every netlist build (``implementation.rst``). ``e2e_basic`` is
-  the only top-level test that has run on the netlist of the whole design. ``make netsim UNIT=kd_tx_fec
-  TEST=e2e_basic`` puts the ``kd_tx_fec`` netlist into both adapters.
+  ``ifndef KD_NETSIM`` and are left out of every netlist build (``implementation.rst``). ``e2e_basic``,
+  ``fec16_storm.req``, ``mode_walk.req`` and ``ll_cut`` are the top-level tests that have run on the netlist
+  of the whole design. ``make netsim UNIT=kd_tx_fec TEST=e2e_basic`` puts the ``kd_tx_fec`` netlist into
+  both adapters.
 
 Results
 ~~~~~~~
@@ -746,6 +747,10 @@ Results
      - ``e2e_basic``
      - 1
      - pass, 22,360 cycles, netlist of commit 7eb534c
+   * - ``kd_adapter`` in both adapters
+     - ``fec16_storm.req``, ``mode_walk.req``, ``ll_cut``
+     - 3 (``PHY_DLY=32``), 5, 11
+     - pass, verdicts within 10 and 24 cycles, switch gap 48 cycles, LL latency 13 cycles, as on the RTL
    * - ``kd_rs_dec`` (208,160, 14 register files)
      - ``rs_dec_rand``
      - 1, 2
