@@ -1415,7 +1415,20 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - whole
      - 39,935
      - 1,036
-     - miss after two attempts (below)
+     - miss after two attempts (below), laid out by its
+       sub-modules instead
+   * - ``kd_rs_enc``
+     - ``kd_tx_fec``, one for both codewords
+     - 13,540
+     - 407
+     - pass on commit 1aaa0b4 with the port budgets of
+       ``kd_tx_fec``; missed after global routing on a7fcf08
+       without them (below)
+   * - ``kd_crc32_beat``
+     - ``kd_tx_fec`` and ``kd_crc_rx``
+     - 10,593
+     - 551
+     - laid out inside ``kd_crc_rx`` (pass on commit 170c83e)
    * - ``kd_lane_rx``
      - ``kd_lane``
      - 21,588
@@ -1457,7 +1470,9 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - 4,575 (16 register files)
      - 1,139
      - pass on commit c7d15cd (fourth attempt, hold repair
-       aims at 40 ps); the earlier three failed hold (below)
+       aims at 40 ps); the earlier three failed hold (below).
+       The write enable launches on the rising edge since
+       commit 5267e2e, which has not been laid out
    * - ``kd_pack_plan``
      - ``kd_link_tx``
      - 53,387
@@ -1472,7 +1487,7 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_link_tx``
      - 3,413 (``make synth`` of the module, commit 446e3a5)
      - 1,587
-     - not run
+     - pass on commit 4b4f047
    * - ``kd_pack_assembly``
      - ``kd_link_tx``
      - 26,888 (``make synth`` of the module, commit 446e3a5)
@@ -1497,14 +1512,15 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_link_rx``
      - 26,064
      - 364
-     - not run
+     - not finished on commit ef3311b (stopped in detailed
+       routing)
    * - ``kd_ll_join``
      - ``kd_link_rx``
      - 20,143 with its FIFO
      - 1,812
-     - missed setup after clock tree synthesis on commit
-       170c83e, and its detailed routing was ended by the kernel
-       for lack of memory (below); not run on the early slot
+     - missed setup after clock tree synthesis on commits
+       170c83e and ef3311b (below); with the port budgets of
+       its place in the design (commit 8d2d204) not run
    * - ``kd_crc_rx``
      - ``kd_link_rx``
      - 10,557 in ``kd_crc32_beat``
@@ -1529,7 +1545,7 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_rs_dec``
      - 27,995
      - 882
-     - not run
+     - pass on commit ef3311b
    * - ``kd_rs_forney``
      - ``kd_rs_dec``
      - 26,324
@@ -1539,9 +1555,10 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_rs_dec``
      - 11,944 (14 register files)
      - 1,341
-     - fail on commit 170c83e, clock buffer placement,
-       and on f684096, hold buffer limit (below). Third
-       attempt on 26ce012 not run.
+     - pass on commit ef3311b (third attempt, falling-edge
+       write port); the error list RAM and every write enable
+       launch on the rising edge since commit 5267e2e, which has
+       not been laid out
    * - ``kd_rs_bm_stage``
      - ``kd_rs_bm`` in ``kd_rs_dec``, stages 0 and 1
      - 18,391
@@ -1770,6 +1787,70 @@ with other jobs.
        2,887 violations at 80% of the first
        iteration)
      - cf8b963
+   * - ``kd_rs_flitbuf``
+     - 12,880 after synthesis (14 macros), 18,718 after repair (83 hold buffers)
+     - 4,587, 32%
+     - +267.0 / +306.6
+     - +25.9 / +8.2
+     - 0
+     - pass (third attempt, falling-edge write port)
+     - ef3311b
+   * - ``kd_rs_chien``
+     - 28,006 after synthesis, 28,890 after repair (241 hold buffers)
+     - 3,772, 41%
+     - +539.9 / +991.0
+     - +45.6 / +15.2
+     - 0
+     - pass
+     - ef3311b
+   * - ``kd_pack_slot``
+     - 3,413 after synthesis, 5,134 after repair (119 hold buffers)
+     - 463, 26%
+     - +190.4 / +497.0
+     - +29.0 / +12.6
+     - 0
+     - pass at ``CORE_UTILIZATION`` 20 with pins on two
+       layer pairs
+     - 4b4f047
+   * - ``kd_rs_enc``
+     - 13,540 after synthesis
+     - 2,059, 41% placed
+     - -39.8 after global routing (slow corner,
+       estimated), at ``o_parity``
+     - not reached
+     - not reached
+     - miss: stopped in detailed routing (680
+       violations), port delays of 30%
+     - a7fcf08
+   * - ``kd_rs_enc``
+     - 13,540 after synthesis, 14,504 after repair (1 hold buffer)
+     - 2,059, 41%
+     - +149.3 / +399.8
+     - +47.7 / +23.5
+     - 0
+     - pass with the port budgets of ``kd_tx_fec``
+       (second attempt)
+     - 1aaa0b4
+   * - ``kd_ll_join``
+     - 45,504 after synthesis (20,274 in its final copy FIFO), 846 hold buffers
+     - 6,165, 42% placed
+     - -307.1 after clock tree synthesis (slow
+       corner, estimated), ``i_crc_calc[15]`` to
+       ``o_vd2_reason[0]``
+     - not reached
+     - not reached
+     - miss: stopped in global routing (second
+       attempt, port delays of 30%)
+     - ef3311b
+   * - ``kd_crc_fix``
+     - 26,064 after synthesis
+     - placed, +21.0 after global routing
+       (estimated)
+     - not reached
+     - not reached
+     - 2,335 in the second iteration
+     - not finished: stopped in detailed routing
+     - ef3311b
 
 ``kd_retry`` writes ``i_st_data`` straight into the write data pins of its 16 ``fakeregfile_128x64``. The
 macro library gives a hold time of 50 ps, and the port has a minimum delay of 20 ps, so after clock tree
@@ -1832,8 +1913,7 @@ routing it had +14.0 ps of setup and +20.2 ps of hold slack. Its detailed routin
 global route after the first run of the step ended with the process that started it, and at 80% of the
 first iteration it had 2,887 violations (5,804 at 50%) and held 16.5 GB. It was stopped there to keep
 memory for the test runs. After two attempts the layout of ``kd_tx_fec`` is a miss with +14.0 ps after
-global routing as its best figure. The next step would be to lay out its encoders and its CRC as
-sub-modules, or to restructure the XOR trees for shorter nets.
+global routing as its best figure. Its encoder and its CRC are laid out as sub-modules instead (below).
 
 ``kd_rs_flitbuf`` holds eight ``fakeregfile_64x64`` for the beats and six ``fakeregfile_32x46`` for the
 error lists. The macro placer put the eight beat macros in one row along the top of the core, 4 um apart
@@ -1853,6 +1933,14 @@ stopped at -18.0 ps (``RSZ-0060``). The worst slack rose steadily over the repai
 allows 60% of the instances as hold buffers. The limit is an option of the repair command that the flow
 does not expose, so ``syn/hold_buffers.tcl`` wraps the repair step of the flow in clock tree synthesis and
 in global routing to add it. ``kd_tx_msgq`` and ``kd_rx_msgbuf`` get the same limit from their first run.
+The third attempt, on commit ef3311b, launched the write port of both macro groups from falling-edge
+registers. Clock tree synthesis found 65 endpoints under the hold margin and inserted 83 buffers, and the
+layout passed with no DRC violation after 47 minutes of detailed routing at up to 8.2 GB. The whole-design
+synthesis then showed that the error list RAM cannot keep the falling edge, because its write port comes
+from the fast path through the status logic (Constraints), so it launches on the rising edge again since
+commit 5267e2e, as does every write enable. That RTL has not been laid out. ``make synth
+UNIT=kd_rs_flitbuf`` on it gives +349.0 ps of setup and -50.0 ps of hold before placement, at the write
+data pins of the error list RAM, which hold repair has to delay by about 50 ps on each of its bits.
 
 ``kd_deskew`` registers the 576 lane bits at its ports (``in_r``) and shifts them through its skew stages
 (``delay_r``) with no logic in between. After clock tree synthesis 2,687 endpoints missed hold, the worst
@@ -1865,18 +1953,30 @@ After global routing it had 17,708 cells (1,321 hold buffers) on 2,860 um2 (45%)
 and no hold violation, both estimated. Its detailed routing has not finished.
 
 ``kd_ll_join`` forms its second verdict (``o_vd2_reason`` and the other ``o_vd2`` outputs) in logic from
-the fix inputs (``i_fix_slot``, ``i_fix_delta``): the slot selects its stored CRC difference, the
-difference is compared with the fix term, and the result picks the reason. Under the unit constraints both
-ends of such a path take 624.9 ps, which leaves 783.2 ps for the logic after the clock uncertainty. The
-path takes about 1,400 ps (``i_fix_slot[1]`` to ``o_vd2_reason[0]``, 27 cells after placement), and the
-layout on commit 170c83e had -632.7 ps of setup slack after placement and -565.0 ps after repair in clock
-tree synthesis, both estimated, with 54 endpoints still failing. The run goes on to routing, but the
-sign-off check cannot pass with a miss of this size. In the whole design the path runs from the fix
-registers of ``kd_crc_fix`` to the verdict registers of ``kd_ll_port`` and is timed only in the
-whole-design synthesis. The joiner now reads its slot tables a cycle ahead, from the early slot of
-``kd_crc_fix`` (``architecture.rst``), so ``i_fix_slot`` no longer selects the tables in the cycle of the
-verdict, and only the compare with ``i_fix_delta`` and the reason select remain between the ports. No
-layout has run on that RTL. The detailed routing of the run on commit 170c83e was ended by the kernel for
-lack of memory (1,958 violations at 40% of its first iteration, 6.7 GB), while two CI runs and three other
-layouts shared the machine.
+its CRC and fix inputs: the slot entry read a cycle ahead gives the stored CRC difference, the difference
+is compared with the fix term, and the result picks the reason. Under the unit constraints both ends of
+such a path take 624.9 ps, which leaves 783.2 ps for the logic after the clock uncertainty. On commit
+170c83e, when ``i_fix_slot`` still selected the slot tables in the cycle of the verdict, the path took
+about 1,400 ps (``i_fix_slot[1]`` to ``o_vd2_reason[0]``, 27 cells after placement), and the layout had
+-632.7 ps of setup slack after placement and -565.0 ps after repair in clock tree synthesis, both
+estimated. Its detailed routing was ended by the kernel for lack of memory (1,958 violations at 40% of its
+first iteration, 6.7 GB), while two CI runs and three other layouts shared the machine. The second
+attempt, on commit ef3311b with the slot tables read a cycle ahead, still had -307.1 ps after clock tree
+synthesis, from ``i_crc_calc[15]`` to ``o_vd2_reason[0]`` (about 1,090 ps of logic), and was stopped in
+global routing. In the whole design that path starts at registers, and ``i_crc_calc`` arrives 105.6 ps
+after the clock, so commit 8d2d204 gives the joiner the port delays of its place in the design
+(Constraints). OpenSTA on the joiner's netlist from the synthesis step of the second attempt gives
++190.3 ps under those delays, before placement, with the worst path from ``window_r`` to
+``o_vd2_reason[0]``. A third layout with them has not
+run, because a run of the joiner takes about two hours on this machine.
+
+``kd_rs_enc`` is laid out once for the two encoders of ``kd_tx_fec``, and ``kd_crc32_beat`` is the CRC of
+both ``kd_tx_fec`` and ``kd_crc_rx``, whose layout passed. The glue of ``kd_tx_fec`` (2,249 cells: the
+insertion select and the output register) is timed in synthesis only. The first run of ``kd_rs_enc``, with
+30% of the period on every port, had -39.8 ps after global routing from ``i_crc_symbols`` to
+``o_parity``, a path that has no register in ``kd_tx_fec`` either. With the budgets that ``make budget``
+reads from ``kd_tx_fec`` it passed.
+
+``kd_crc_fix`` routed slowly: its detailed router had 2,564 violations after the first iteration and 2,335
+at 80% of the second, and it was stopped there to free memory for the whole-netlist test.
 
