@@ -477,9 +477,10 @@ from the offers and registers beside the turn pass, and neither passes while a q
 its way to the deficits. Before the fill turn the fills ran in their rotation while the holder waited, so
 they shared the space equally whatever their weights, and ``make test TEST=link_tx_wrr_stall_fill`` gave
 classes of weights 4 and 2 0.500 and 0.500 of the words during the stalls, against 0.667 and 0.333. With
-it they get 0.669 and 0.331. ``make synth UNIT=kd_flit_packer`` gives a worst setup slack of +168.0 ps
-(the LL take path of the packer) and +346.4 ps in ``kd_pack_plan`` (in ``kd_pack_offer``), the same with
-and without the fill turn, which adds 1,404 cells (88,155 against 86,751).
+it they get 0.669 and 0.331. On commit ceb217f, before the packer's own logic was split into
+``kd_pack_slot`` and ``kd_pack_assembly``, ``make synth UNIT=kd_flit_packer`` gave a worst setup slack of
++168.0 ps (the LL take path of the packer) and +346.4 ps in ``kd_pack_plan`` (in ``kd_pack_offer``), the
+same with and without the fill turn, which added 1,404 cells (88,155 against 86,751).
 
 The turn passes only at a flit start, so a turn is at least one flit long, and the debt carried into the
 next turn evens this out. The carry works only while the least a turn takes stays below its quantum. When
@@ -510,9 +511,11 @@ Every array sits behind ``kd_ram_1r1w`` or ``kd_ram_1p``. In simulation they are
 synthesis (``KD_ASAP7_MACROS``) arrays are tiled from the ASAP7 fake register files (1R1W 128x64, 64x64,
 32x46) and fake RAMs (one port 256x256, 64x256). A read of the address written in the same cycle is
 undefined in the macros, so the wrapper asserts that it never happens. For synthesis a wrapper whose write
-data comes through little logic launches the macro's write port from registers on the falling edge, to meet
-the macros' hold time, and the write lands on the same rising edge as in simulation. The receive class
-buffers keep the rising edge, because their write data needs the full period (``implementation.rst``).
+data comes through little logic launches the macro's write address and data from registers on the falling
+edge, to meet the macros' hold time, and the write lands on the same rising edge as in simulation. The
+write enable always comes from the rising edge. The receive class buffers and the decoder's error list RAM
+keep the rising edge for the whole port, because their write data needs the full period
+(``implementation.rst``).
 
 .. list-table::
    :header-rows: 1

@@ -195,22 +195,27 @@ the whole design the outputs of the fast path of the decoder meet their loads af
 in the status arbiter, and those of the Chien stage after up to 853 ps. Such paths are timed in full only in
 ``make synth UNIT=kd_adapter``, which meets setup (below).
 
-Under ``KD_ASAP7_MACROS`` the register file wrapper ``kd_ram_1r1w`` can launch the write enable, write
-address and write data of its macros from registers on the falling edge (parameter ``WRITE_ON_FALL``). The
-macro takes them on the next rising edge, the same edge as without the registers. The macros have a hold
-time of 50 ps on every input pin, and a write port fed from a port or a register through little logic
-needed a chain of hold buffers on each data bit (``kd_retry`` below). The falling edge gives those pins half
-a period of hold margin, and the logic in front of the port gets half a period (1,041.5 ps) instead of a
-full one. STA times these half-cycle paths from the clock alone, so they need no exception. The read port
-stays on the rising edge. Its pins have the same hold time, but they take only the read address and
-enable, a few nets that hold repair can delay once for all tiles.
+Under ``KD_ASAP7_MACROS`` the register file wrapper ``kd_ram_1r1w`` can launch the write address and write
+data of its macros from registers on the falling edge (parameter ``WRITE_ON_FALL``). The macro takes them on
+the next rising edge, the same edge as without the registers. The macros have a hold time of 50 ps on every
+input pin, and a write port fed from a port or a register through little logic needed a chain of hold
+buffers on each data bit (``kd_retry`` below). The falling edge gives those pins half a period of hold
+margin, and the logic in front of them gets half a period (1,041.5 ps) instead of a full one. STA times
+these half-cycle paths from the clock alone, so they need no exception. The write enable is never moved.
+It comes from the rising edge in every instance, because it is one net per tile, which hold repair delays
+cheaply, and in most users it is the last signal of the port to settle. The read port stays on the rising
+edge too. Its pins have the same hold time, but they take only the read address and enable, a few nets
+that hold repair can delay once for all tiles.
 
-The replay buffer (``kd_retry``), the flit buffer of the decoder (``kd_rs_flitbuf``) and the transmit class
-queues (``kd_tx_msgq``) launch on the falling edge. The receive class buffers (``kd_rx_msgbuf``) build their
-write data from the three fragments of a beat, and with half a period ``make synth UNIT=kd_rx_msgbuf``
-missed by 651.7 ps (commit ef3311b, from ``i_frag`` through the fragment pick and merges to the write data
-of the macro), so they keep the rising edge. ``kd_ram_1p`` moves its whole port to the falling edge, because
-its one address serves reads and writes. No unit uses it at present.
+The replay buffer (``kd_retry``), the beat RAM of the decoder's flit buffer (``kd_rs_flitbuf``) and the
+transmit class queues (``kd_tx_msgq``) set ``WRITE_ON_FALL``. The error list RAM of the flit buffer does
+not, because its whole write port comes from the fast path through the decoder's status logic (whole-design
+synthesis below). The receive class buffers (``kd_rx_msgbuf``) keep the rising edge as well. With half a
+period ``make synth UNIT=kd_rx_msgbuf`` missed by 651.7 ps on commit ef3311b, from ``i_frag`` through the
+fragment pick and merges to the write data of the macro. Their write data is now built from the word sources
+of the line plan of ``kd_rx_unpack``, and the falling edge has not been tried on that RTL. ``kd_ram_1p``
+moves its whole port to the falling edge, because its one address serves reads and writes. No unit uses it
+at present.
 
 .. list-table::
    :header-rows: 1
@@ -246,7 +251,10 @@ its one address serves reads and writes. No unit uses it at present.
      - +19.0
      - 7eb534c
 
-The figures are from ``make synth UNIT=<module>`` at the slow corner before placement. In ``kd_retry`` the
+The figures are from ``make synth UNIT=<module>`` at the slow corner before placement, on commits before
+5267e2e, so the falling-edge rows still launch the write enable on the falling edge, and the
+``kd_rs_flitbuf`` row has its error list RAM on the falling edge too. They were not taken again on the
+current wrapper, except ``kd_rs_flitbuf`` (Layout results). In ``kd_retry`` the
 worst path runs from the port ``i_st_idx[0]`` to the write address register (no logic), and in
 ``kd_rs_flitbuf`` from ``i_rst_n``, which gates the write enable and is not buffered before placement, so
 that figure can shrink in a layout. In ``kd_rx_msgbuf`` the input delay of the unit run (624.9 ps) leaves
