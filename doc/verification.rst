@@ -598,9 +598,10 @@ Protocol models
 Mutants
 -------
 
-Thirty one-line RTL faults are drawn once by ``scripts/mutants.py`` with ``shuf`` across the units, half in
+Thirty one-line RTL faults are drawn by ``scripts/mutants.py`` with ``shuf`` across the units, half in
 control logic, each with an operator from a fixed list, and kept in ``dv/mutants/mutants.tsv`` as old text,
-new text and the test that catches it. They are deliberate test bugs and are applied to a copy of the tree,
+new text and the test that catches it. Rows are only added. When the line of a row leaves the RTL, the row
+leaves the table and a new row is drawn under the next free number. They are deliberate test bugs and are applied to a copy of the tree,
 never to the product. Every unit is named in ``dv/mutants/enabled.list``, so ``make mutants`` and CI run all
 30 rows. The copies are built and run side by side (``MUTANT_JOBS`` copies at once, each with
 ``MUTANT_BUILD_JOBS`` C++ build jobs). Each copy runs its row's test with no known-failure list.
@@ -647,26 +648,55 @@ and the row fails when the proof does not close.
 
 We ran every row with ``scripts/mutants.py run --unit <unit>`` on the merged design. Row 15 of the packer left
 the table because the packer rewrite removed its line, and row 31 was drawn in its place. Row 19 now names
-``formal_retry_timer``, which kills it, and row 31 names ``link_tx_packer``, which kills it since the WRR turn
+``formal_retry_timer``, which kills it, and row 31 named ``link_tx_packer``, which killed it once the WRR turn
 moved to the next class with words on offer. The rows of ``kd_train`` and ``kd_flit_packer`` ran again after
 the new checks (27, 28, 14 and 31 killed, 16 proved again). The lane rows were run again on the current
 alignment rule of ``kd_lane_err``, with the same outcome. The rows of ``kd_rs_dec`` ran again with the proof
 of row 21 (20, 22 and 23 killed, 21 proved). After the runner learned the SymbiYosys proofs, rows 10, 16 and
 30 were proved again through its proof path, and row 26 with ``scripts/mutants.py equiv`` and two eqy jobs in
-839 seconds. Rows 1, 2, 4 to 9, 11, 12, 14, 17 to 20, 22 to 25, 27 to 29 and 31 are killed, rows 10, 16, 21,
-26 and 30 are proved equivalent, and row 3 is waived. No row survives without a proof or a waiver.
+839 seconds.
 
-Two rows left the table when their lines left the RTL. Row 12 named a line of ``kd_rx_unpack`` that moved
-into ``kd_rx_order`` with the in-order flit decisions, and row 31 named the quantum line of the WRR turn,
-which the WRR change rewrote. Rows 32 (``kd_rx_order``, against ``link_rx_random``) and 33 (``kd_pack_offer``,
-against ``link_tx_wrr``) were drawn in their place with ``scripts/mutants.py draw``. Row 32 is killed and
-row 33 is proved equivalent. The rows of ``kd_link_rx`` (11, 13 and 32) ran again with
-``scripts/mutants.py run --unit kd_link_rx`` on the merged design (11 and 32 killed, 13 waived).
+Three rows later left the table when their lines left the RTL, and a row was drawn with ``scripts/mutants.py
+draw`` in place of each:
 
-Row 13 left the table when the line plan removed the fragment steps of ``kd_rx_msgbuf``. Row 34
-(``kd_ll_join``, ``o_idle``, against ``link_rx_random``) was drawn in its place with ``scripts/mutants.py
-draw --count 1`` over the files of ``rtl/link_rx``. ``scripts/mutants.py run --unit kd_link_rx`` on the
-design with the plan killed rows 11, 32 and 34.
+- Row 12 named a line of ``kd_rx_unpack`` that moved into ``kd_rx_order`` with the in-order flit decisions.
+  Row 32 (``kd_rx_order``, against ``link_rx_random``) replaced it and is killed.
+- Row 31 named the quantum line of the WRR turn, which the WRR change rewrote. Row 33 (``kd_pack_offer``,
+  against ``link_tx_wrr``) replaced it and is proved equivalent.
+- Row 13 named a loop over the fragment steps of ``kd_rx_msgbuf``, which the line plan removed. It had been
+  waived. Row 34 (``kd_ll_join``, ``o_idle``, against ``link_rx_random``) was drawn in its place with
+  ``scripts/mutants.py draw --count 1`` over the files of ``rtl/link_rx``. ``scripts/mutants.py run --unit
+  kd_link_rx`` on the design with the line plan killed rows 11, 32 and 34.
+
+The split of ``kd_rs_bm`` moved row 21 into ``kd_rs_bm_stage``, and its two proofs passed again in
+``scripts/mutants.py run --unit kd_rs_dec`` on that RTL (run times in ``formal.rst``). The outcome of rows
+20, 22 and 23 in that run is not recorded here, and their files did not change in the split. The split of
+``kd_flit_packer`` did not touch the files of rows 14, 16 and 33, and no run of the packer rows after it is
+recorded.
+
+The table below adds up the last run of each row. It is not the result of one ``make mutants`` run on one
+commit, and no run of the whole of ``make mutants`` on the current RTL is recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+     - count
+   * - killed
+     - 1, 2, 4 to 9, 11, 14, 17 to 20, 22 to 25, 27 to 29, 32 and 34
+     - 23
+   * - proved equivalent
+     - 10, 16, 21, 26, 30 and 33
+     - 6
+   * - waived
+     - 3
+     - 1
+   * - open
+     -
+     - 0
+
+Rows 12, 13, 15 and 31 have left the table.
 
 Formal proofs
 -------------

@@ -89,7 +89,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | AXI requests open at a link-down, last answer after the link-down | at most 2 cycles over owed beats plus stalls | 2 (`interface.rst`) | `make test TEST=axi_drain_slow` and the drain check of every top-level test |
 | R beats and B answers with the peer's own answer leaving after a link-down (output stage) | at most 2 R beats and 1 B answer | 2 each (`interface.rst`) | `make test TEST=axi_drain_slow` (seeds 1 to 5 and 9) and the stage count of every top-level test |
 | AXI requests taken while the link is down: SLVERR, and no new request before the last has ended | every one in every top-level test | all | the hold check of every top-level test |
-| random resets, link disables, slips, retrains and mode requests under saturated traffic | 20 of 20 seed runs pass (before this round's changes); on seed 1 now, worst bring-up 809 cycles | all; bring-up 1,115 + 3D + 2L (1,181 here), retrain limit 16,384 | `make test TEST=down_storm` and `down_storm.d32`, seeds 1 to 10 |
+| random resets, link disables, slips, retrains and mode requests under saturated traffic | 20 of 20 seed runs passed as recorded on commit 1a34372 and were not repeated as a set; on seed 1 now, worst bring-up 809 cycles | all; bring-up 1,115 + 3D + 2L (1,181 here), retrain limit 16,384 | `make test TEST=down_storm` and `down_storm.d32`, seeds 1 to 10 |
 | LL copies held at a link-down, drained with traffic resumed at once | 44 cycles | 120 (unit test) | `make test TEST=link_rx_quick_up` |
 | lost flit alignment, slip to retrain, FEC off, x16 | 1,035 cycles | 1,040 (`link.rst`) | `make test TEST=lane_train_align_lost_off` |
 | lost flit alignment, slip to retrain, 16 parity, x16 | 43 cycles | 48 (`link.rst`) | `make test TEST=lane_train_align_lost_p16` |
@@ -116,7 +116,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
 | RTL line and branch coverage over the passing tests | 99.5% (4,179 of 4,199) and 98.4% (16,736 of 17,010) | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
-| mutants killed, proved equivalent, waived, open | 23, 6, 1, 0 | all killed or proved, at most 2 waived | `make mutants` |
+| mutants killed, proved equivalent, waived, open (30 rows) | 23, 6, 1, 0 | all killed or proved, at most 2 waived | `scripts/mutants.py run --unit <unit>`, the last run of each row, not one `make mutants` run (`doc/verification.rst`) |
 
 The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) ran every top-level test of commit 376249f
 on seeds 1 to 10, 654 runs in all (a test with a fixed seed in `dv/tests.list` runs once). 620 passed, 31
