@@ -53,31 +53,32 @@ Failing tests and missed targets
        layout must cover.
    * - Layout
      - ``make pnr`` passes for ``kd_regs``, ``kd_rx_order``, ``kd_crc_rx`` and ``kd_rs_syndrome`` (commit
-       170c83e), ``kd_retry`` (fourth attempt, commit c7d15cd), ``kd_deskew`` (second attempt, commit f684096, RTL of 170c83e), ``kd_ll_port`` (commit
-       376249f), ``kd_credit_report``, ``kd_lane_err`` and ``kd_train`` (commit 1d72e96) and ``kd_stream``
-       (second attempt, commit cf8b963, the RTL of 1d72e96). The LL window at x8 changed ``kd_ll_port``
-       after its run, and it has not passed again on the current RTL. ``kd_retry`` failed hold repair in
-       clock tree synthesis twice: its write data ran from the port into the 50 ps hold time of its
-       register files (-91.9 ps at the buffer limit), and a version with registered stores, which was not
-       kept, stopped at -45.4 ps. With the falling-edge write port of the register file wrappers (commit
-       9bbe7ca) it routed with no DRC violation and missed the sign-off check by 0.8 ps of hold at the fast
-       corner, on a read address pin fed from the port ``i_rp_rd_seq``. The fourth attempt, with hold
-       repair aiming at 40 ps (commit c7d15cd), passes. ``kd_tx_fec`` is a miss with the default
-       settings, with +14.0 ps of estimated setup slack after global routing as its best figure. Its
-       second attempt, with the settings and reasons in ``config.mk``, still had 2,887 violations at 80%
-       of the first detailed routing iteration at 16.5 GB and was stopped, so it is a miss after two
-       attempts. The second attempt at ``kd_rs_flitbuf`` stopped at the hold buffer limit with -18.0 ps at
-       the write data of its register files, before the falling-edge write port. ``kd_ll_join`` on commit
-       170c83e missed setup by 565.0 ps after clock tree synthesis (estimated) on a path from its fix
-       inputs through the slot tables and the CRC compare to its second verdict outputs, and its detailed
-       routing was ended by the kernel for lack of memory. The joiner now reads its slot tables a cycle
-       ahead, so only the compare and the reason select remain on that path, and it has not been laid out
-       since. ``kd_rs_bm`` (77,376 cells) is to be laid out as its stage module, ``kd_rs_bm_stage``, in two
-       parameter sets, neither of which has been laid out yet. ``kd_flit_packer`` is to be laid out by its
-       sub-modules, and its new ``kd_pack_slot`` and ``kd_pack_assembly`` have not been laid out yet.
-       ``kd_lane_rx`` and ``kd_lane_tx`` were in detailed routing when they were stopped. The other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``,
-       ``kd_link_rx`` and ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists them with their
-       state).
+       170c83e), ``kd_retry`` (fourth attempt, commit c7d15cd), ``kd_deskew`` (second attempt, commit
+       f684096, RTL of 170c83e), ``kd_ll_port`` (commit 376249f), ``kd_credit_report``, ``kd_lane_err`` and
+       ``kd_train`` (commit 1d72e96), ``kd_stream`` (second attempt, commit cf8b963, the RTL of 1d72e96),
+       ``kd_rs_flitbuf`` (third attempt) and ``kd_rs_chien`` (commit ef3311b), ``kd_pack_slot`` (commit
+       4b4f047) and ``kd_rs_enc`` (commit 1aaa0b4, with the port budgets of ``kd_tx_fec``). The LL window at
+       x8 changed ``kd_ll_port`` after its run, and it has not passed again on the current RTL.
+       ``kd_retry`` failed hold repair in clock tree synthesis twice: its write data ran from the port into
+       the 50 ps hold time of its register files (-91.9 ps at the buffer limit), and a version with
+       registered stores, which was not kept, stopped at -45.4 ps. With the falling-edge write port of the
+       register file wrappers (commit 9bbe7ca) it routed with no DRC violation and missed the sign-off check
+       by 0.8 ps of hold at the fast corner, on a read address pin fed from the port ``i_rp_rd_seq``. The
+       fourth attempt, with hold repair aiming at 40 ps (commit c7d15cd), passes. ``kd_retry`` and
+       ``kd_rs_flitbuf`` passed with the write enable on the falling edge. Since commit 5267e2e every write
+       enable, and the whole write port of the decoder's error list RAM, launch on the rising edge, and that
+       RTL has not been laid out. ``make synth UNIT=kd_rs_flitbuf`` on it shows -50.0 ps of hold before
+       placement at the write data of the error list RAM. ``kd_tx_fec`` laid out whole is a miss with the
+       default settings, with +14.0 ps of estimated setup slack after global routing as its best figure.
+       Its second attempt, with the settings and reasons in ``config.mk``, still had 2,887 violations at
+       80% of the first detailed routing iteration at 16.5 GB and was stopped, so it is a miss after two
+       attempts, and it is laid out by its sub-modules instead. ``kd_ll_join`` missed setup after clock tree
+       synthesis on commit 170c83e and, with 30% of the period on every port, by 307.1 ps on commit ef3311b
+       (``i_crc_calc[15]`` to ``o_vd2_reason[0]``). Its layout with the port budgets of its place in the
+       design (commit 8d2d204) has not run. ``kd_crc_fix``, ``kd_lane_rx`` and ``kd_lane_tx`` were stopped
+       in detailed routing. Both parameter sets of ``kd_rs_bm_stage``, ``kd_pack_assembly``,
+       ``kd_pack_plan`` and the other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``, ``kd_link_rx`` and
+       ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists every module with its state).
    * - Formal and model run times
      - The ``ll_join`` proof is bounded at 13 steps; 16 steps did not finish within its 30-minute limit.
        With the refusal of flits of the previous link its bounded task took 905 seconds at a load average
@@ -267,12 +268,14 @@ Weaknesses found by reasoning or probes
      - Equal leader straps are settled by a pseudo-random value; if both values are equal too, neither side
        yields on a crossing switch. The straps must differ, as the port table says.
    * - Area
-     - ``kd_flit_packer`` is about 94,000 cells (95,698 with its submodules in ``make synth UNIT=kd_link_tx``,
-       43% of the unit). The beat assembly holds about 30,000: each of the 16 output words selects from 16
+     - ``kd_flit_packer`` was about 94,000 cells (95,698 with its submodules in ``make synth UNIT=kd_link_tx``,
+       43% of the unit). The beat assembly held about 30,000: each of the 16 output words selects from 16
        window words of three class-selected sources with AND-OR terms, and the selects need about 7,900
-       buffers. The two planning variants hold 28,434 and their state with its slice selects 18,700
-       (3,739 flops). The word selects have since been replaced by a rotation per source, which takes
-       ``kd_flit_packer`` alone from 40,496 to 29,174 cells in ``make synth UNIT=kd_flit_packer``.
+       buffers. The two planning variants held 28,434 and their state with its slice selects 18,700
+       (3,739 flops). The word selects have since been replaced by a rotation per source, which took
+       the packer's own logic from 40,496 to 29,174 cells in ``make synth UNIT=kd_flit_packer``. That logic
+       now sits in ``kd_pack_slot`` and ``kd_pack_assembly`` (commit 446e3a5), and ``make synth
+       UNIT=kd_flit_packer`` gives 91,156 cells for the whole packer on that commit.
        ``kd_axi_bridge`` is 79,652 cells, of which the read and write outstanding tables are 13,069 and
        12,496 (per-ID lists of 64 IDs with their selects).
    * - Two slot tables in the receive unit
@@ -289,8 +292,8 @@ Weaknesses found by reasoning or probes
        1,040).
    * - Mutant proofs in CI
      - ``make mutants`` proves each equivalent row again with eqy or SymbiYosys. Row 26 takes about 5
-       minutes with six eqy jobs on an idle machine, and the two proofs of row 21 about 7 minutes with two
-       tasks at a time. The proof of row 21 joins its two parts by an argument read from ``kd_rs_dec``, not
+       minutes with six eqy jobs on an idle machine. The four tasks of the two proofs of row 21 took 217,
+       35, 368 and 92 seconds, two at a time, at a load average of about 16 (``formal.rst``). The proof of row 21 joins its two parts by an argument read from ``kd_rs_dec``, not
        by a machine-checked step (``formal.rst``).
    * - Tests on the whole netlist
      - Four top-level tests have passed on the netlist of the whole design (commit 7eb534c), each on one
