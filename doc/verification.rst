@@ -823,14 +823,16 @@ Results
      - ``e2e_basic``, ``mode_walk.req``
      - 1, 5
      - pass, longest switch gap 48 cycles
-   * - ``kd_rs_flitbuf`` (12,880, falling-edge write launch) in ``kd_rs_dec``
+   * - ``kd_rs_flitbuf`` (12,880, falling-edge write launch of commit 9b41ef4) in ``kd_rs_dec``
      - ``rs_dec_directed``, ``rs_dec_rand``, ``rs_dec_reset``
      - 1
      - pass
    * - ``kd_rs_flitbuf`` in ``kd_rs_dec``
      - ``rs_dec_switch``
      - 1
-     - fail, the same five late CRC terms as the RTL, a listed known failure
+     - fail, the same five late CRC terms as the RTL of commit 9b41ef4, where the test was still a listed
+       known failure. The RTL now keeps a cycle free after a two-pass status (commit 45a2fe0) and passes
+       the test, and this netlist run was not repeated on it
 
 Continuous integration
 ----------------------
