@@ -55,6 +55,7 @@ the OpenROAD flow scripts with ASAP7 for synthesis and layout.
 | `make mutants` | the 30 drawn RTL faults, each on its own copy against its test, copies built side by side; each row proved equivalent is proved again with eqy or SymbiYosys |
 | `make model` | the Murphi models of the replay, retry pipeline and mode-switch protocol (rumur; outside CI) |
 | `make synth UNIT=kd_rs_dec` | ASAP7 synthesis of one unit or the whole design and slow-corner timing |
+| `make budget FROM=kd_adapter INST=u_link_rx.u_join` | port delays of a sub-module read from the netlist of its parent's `make synth`, for the sub-modules that `syn/constraint.sdc` gives their own delays |
 | `make pnr UNIT=kd_regs` | the stock OpenROAD flow through routing for one unit |
 | `make gatesim UNIT=kd_regs` | a synthesized netlist in Icarus from X through reset; every control output must be known |
 | `make netsim UNIT=kd_tx_fec TEST=fec_tx` | tests in Verilator with one unit's synthesized netlist in place of its RTL, on cell models generated from the PDK's Liberty files (outside CI) |
