@@ -1072,7 +1072,9 @@ counts of the units concerned have changed by less than 3% since.
    * - unit and change
      - saving
      - cost
-   * - ``kd_flit_packer`` (built): one rotation per source in place of the one-hot 16-way word selects.
+   * - ``kd_flit_packer`` (built, before its own logic was split into ``kd_pack_slot`` and
+       ``kd_pack_assembly``, where the rotations now sit): one rotation per source in place of the one-hot
+       16-way word selects.
        Every word of one source moves by the same amount (the first word for the continuation, the header
        position plus one less the base for a segment), so three 4-bit amounts replace the 16 word indices.
        The amounts are registered from the plan a cycle ahead, as the word indices were, in the form of
@@ -1104,7 +1106,7 @@ counts of the units concerned have changed by less than 3% since.
      - about 7,000 cells and 1,000 um2 per class in logic
      - 18 ``fakeregfile_64x64`` (4,127.8 um2) in place of 9 ``fakeregfile_128x64`` (2,476.7 um2) per
        128-line class, and a second set of 32-line macros for the two small classes, so the area grows
-   * - ``kd_flit_packer``: read the LL message from the holding register of the LL port instead of a copy
+   * - ``kd_pack_assembly``: read the LL message from the holding register of the LL port instead of a copy
      - about 900 cells and 220 um2
      - the port takes its next message a cycle later
 
