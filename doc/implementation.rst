@@ -924,8 +924,8 @@ queue of eight entries, it holds 381,331 cells and 63,637.7 um2 (39.5%). Its par
      - 1,441.5
 
 The class buffers dominate: 32,680 cells per class with its RAM, 261,440 in all, 69% of the cells and 76%
-of the area of the unit. Each class repeats the whole path from the three fragments of a beat to its line
-RAM, although a beat carries at most three fragments in all:
+of the area of the unit. Before the line plan each class repeated the whole path from the three fragments
+of a beat to its line RAM, although a beat carries at most three fragments in all:
 
 - Registers (counted in the netlist): a write queue of four 520-bit lines (``wq_r``, 2,080 flip-flops) and
   the open line (``open_line_r``, 512), of the 2,635 flip-flops of a class (2,629 in the two classes of 32
