@@ -630,8 +630,9 @@ and the row fails when the proof does not close.
 - Mutant 10 (a replication width in ``kd_ll_port``), mutant 16 (one more pass of a loop in
   ``kd_credit_report``), mutant 26 (one more pass of the lane loop in ``kd_lane_err``, for lane 16, whose
   4-bit lane number truncates to 0, adding to a count that does not exist) and mutant 30 (``setup`` in
-  ``kd_regs``, which feeds only an assertion) are proved equivalent by eqy. The proof of row 26 takes about
-  27 minutes with three eqy jobs, most of it in SymbiYosys on the 18 per-lane count partitions.
+  ``kd_regs``, which feeds only an assertion) are proved equivalent by eqy. The proof of row 26 spends most
+  of its time in SymbiYosys on the 18 per-lane count partitions. It took about 27 minutes with three eqy
+  jobs when it was first run, and its row now asks for six (``known_issues.rst`` gives that time).
 - Mutant 21 (a BM stage, ``kd_rs_bm_stage``, that loads its state whenever the tag in its input mux is
   active) is proved equivalent at the ``kd_rs_dec`` boundary by two SymbiYosys proofs, described in
   ``formal.rst``. One shows that four original and four mutated stages, chained as in ``kd_rs_bm``, give
