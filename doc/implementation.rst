@@ -29,6 +29,10 @@ Running the flow
      - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``, or on
        that whole netlist when the two names are equal
      - ``build/synth/<unit>/timing_in_<module>.rpt``
+   * - ``make budget FROM=<module> INST=<instance paths>``
+     - OpenSTA on the netlist of ``make synth UNIT=<module>``: the port delays of each named instance
+       (Constraints)
+     - ``build/synth/<module>/budget.rpt``
    * - ``make gatesim UNIT=<module>``
      - the netlist of ``make synth`` in Icarus from X through reset
      - ``build/gatesim/<module>/``: ``tb.v``, ``sim.log``
