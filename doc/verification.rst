@@ -140,6 +140,17 @@ Unit tests
        ``link_tx_wrr_stall_fill`` checks those shares during the stalls against the weights, for the case
        with weights 4 and 2
 
+Two unit tests failed on a seed other than 1 through their testbenches, and both testbenches were fixed:
+
+- ``bridge_ll`` on seed 2 took the aborted verdict of an LL copy that leaves in the cycle after its flit
+  was cut for a sweep before the receiver drained. The scoreboard now marks such a copy when it leaves.
+  ``make test TEST=bridge_ll SEED=2`` passes on commit 99b9fa9 and counts one copy that left after the
+  abort of its flit.
+- ``rs_dec_reset`` on seed 3 failed its stimulus check, which asked for a flush with a beat other than the
+  last, because every odd cut flit of its vectors was cut after three beats. Such a flit now takes the
+  flush with its third beat, and the check asks for the case once two flits are cut. ``make test
+  TEST=rs_dec_reset SEED=3`` passes on commit 99b9fa9 with one such flush.
+
 Top-level tests
 ---------------
 
