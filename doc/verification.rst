@@ -140,7 +140,7 @@ Unit tests
        ``link_tx_wrr_stall_fill`` checks those shares during the stalls against the weights, for the case
        with weights 4 and 2
 
-Two unit tests failed on a seed other than 1 through their testbenches, and both testbenches were fixed:
+Two unit tests failed on a seed other than 1 because of faults in their testbenches, which are now fixed:
 
 - ``bridge_ll`` on seed 2 took the aborted verdict of an LL copy that leaves in the cycle after its flit
   was cut for a sweep before the receiver drained. The scoreboard now marks such a copy when it leaves.
