@@ -611,9 +611,9 @@ Mutants
 
 Thirty one-line RTL faults are drawn by ``scripts/mutants.py`` with ``shuf`` across the units, half in
 control logic, each with an operator from a fixed list, and kept in ``dv/mutants/mutants.tsv`` as old text,
-new text and the test that catches it. Rows are only added. When the line of a row leaves the RTL, the row
-leaves the table and a new row is drawn under the next free number. They are deliberate test bugs and are applied to a copy of the tree,
-never to the product. Every unit is named in ``dv/mutants/enabled.list``, so ``make mutants`` and CI run all
+new text and the test that catches it. They are deliberate test bugs and are applied to a copy of the tree,
+never to the product. When the line of a row leaves the RTL, the row leaves the table and a new row is
+drawn under the next free number, so the numbers run to 34 with gaps. Every unit is named in ``dv/mutants/enabled.list``, so ``make mutants`` and CI run all
 30 rows. The copies are built and run side by side (``MUTANT_JOBS`` copies at once, each with
 ``MUTANT_BUILD_JOBS`` C++ build jobs). Each copy runs its row's test with no known-failure list.
 
