@@ -293,8 +293,8 @@ Weaknesses found by reasoning or probes
    * - Mutant proofs in CI
      - ``make mutants`` proves each equivalent row again with eqy or SymbiYosys. Row 26 takes about 5
        minutes with six eqy jobs on an idle machine. The four tasks of the two proofs of row 21 took 217,
-       35, 368 and 92 seconds, two at a time, at a load average of about 16 (``formal.rst``). The proof of row 21 joins its two parts by an argument read from ``kd_rs_dec``, not
-       by a machine-checked step (``formal.rst``).
+       35, 368 and 92 seconds, two at a time, at a load average of about 16. The proof of row 21 joins its
+       two parts by an argument read from ``kd_rs_dec``, not by a machine-checked step (``formal.rst``).
    * - Tests on the whole netlist
      - Four top-level tests have passed on the netlist of the whole design (commit 7eb534c), each on one
        seed: ``e2e_basic`` (``make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1 BUILD_JOBS=2
