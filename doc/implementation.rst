@@ -452,7 +452,7 @@ data and enable of the decoder's error list RAM and of the transmit class queues
 edge, missed by 603.1 ps at the error list RAM, whose whole write port comes from the fast path through
 the status logic, and by 111.2 ps at the write enables of the class queues (1,048,640 cells). The unit
 runs of those modules had not shown this, because their inputs carry the port delay of 30% of the period
-while the logic in front of them takes more (``make budget`` below). The error list RAM now launches on
+while the logic in front of them takes more (``make budget``, Constraints). The error list RAM now launches on
 the rising edge, and every wrapper launches its write enable on the rising edge.
 
 Synthesis flattened the glue of ``kd_link_tx`` into the top level and kept its eight ``kd_tx_msgq``,
