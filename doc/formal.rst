@@ -503,7 +503,7 @@ We applied one-line faults to copies of the units and saw each proof fail: the F
 decrements, a 6-bit ack expansion, a NAK replay from its own ack, ``<`` in place of ``<=`` in the ack check,
 a window word taken one position off and a lost message end in ``kd_tx_msgq``, a write queue that waits
 for a second line and a wrong byte count in a wrapped line in ``kd_rx_msgbuf`` (on the buffer that
-assembled its own lines, not repeated with the line plan), in ``kd_axi_otab`` an
+assembled its own lines, with no recorded rerun on the line plan), in ``kd_axi_otab`` an
 allocation that ignores the same-cycle pop of its ID's only entry and a response by ID charged to the
 newest entry of its ID (``prove_rd``; a bounded run of the second names ``a_order`` first), and in
 ``kd_retry`` a timer compare of ``>`` in place of ``>=``, a retrain one replay late, and a timer that a
