@@ -791,7 +791,8 @@ Results
      - ``fec_tx``
      - 1, 2, 3
      - pass
-   * - ``kd_tx_fec`` (39,828), three hierarchical blocks (``NETSIM_BLOCKS=5000``)
+   * - ``kd_tx_fec`` (39,828), three hierarchical blocks (``NETSIM_BLOCKS=5000`` in its earlier form,
+       Verilator ``--hierarchical``)
      - ``fec_tx``
      - 1
      - pass
