@@ -29,6 +29,10 @@ Running the flow
      - OpenSTA alone on the instance of ``<unit>`` inside the netlist of ``make synth UNIT=<module>``, or on
        that whole netlist when the two names are equal
      - ``build/synth/<unit>/timing_in_<module>.rpt``
+   * - ``make budget FROM=<module> INST=<instance paths>``
+     - OpenSTA on the netlist of ``make synth UNIT=<module>``: the port delays of each named instance
+       (Constraints)
+     - ``build/synth/<module>/budget.rpt``
    * - ``make gatesim UNIT=<module>``
      - the netlist of ``make synth`` in Icarus from X through reset
      - ``build/gatesim/<module>/``: ``tb.v``, ``sim.log``
@@ -195,22 +199,27 @@ the whole design the outputs of the fast path of the decoder meet their loads af
 in the status arbiter, and those of the Chien stage after up to 853 ps. Such paths are timed in full only in
 ``make synth UNIT=kd_adapter``, which meets setup (below).
 
-Under ``KD_ASAP7_MACROS`` the register file wrapper ``kd_ram_1r1w`` can launch the write enable, write
-address and write data of its macros from registers on the falling edge (parameter ``WRITE_ON_FALL``). The
-macro takes them on the next rising edge, the same edge as without the registers. The macros have a hold
-time of 50 ps on every input pin, and a write port fed from a port or a register through little logic
-needed a chain of hold buffers on each data bit (``kd_retry`` below). The falling edge gives those pins half
-a period of hold margin, and the logic in front of the port gets half a period (1,041.5 ps) instead of a
-full one. STA times these half-cycle paths from the clock alone, so they need no exception. The read port
-stays on the rising edge. Its pins have the same hold time, but they take only the read address and
-enable, a few nets that hold repair can delay once for all tiles.
+Under ``KD_ASAP7_MACROS`` the register file wrapper ``kd_ram_1r1w`` can launch the write address and write
+data of its macros from registers on the falling edge (parameter ``WRITE_ON_FALL``). The macro takes them on
+the next rising edge, the same edge as without the registers. The macros have a hold time of 50 ps on every
+input pin, and a write port fed from a port or a register through little logic needed a chain of hold
+buffers on each data bit (``kd_retry`` below). The falling edge gives those pins half a period of hold
+margin, and the logic in front of them gets half a period (1,041.5 ps) instead of a full one. STA times
+these half-cycle paths from the clock alone, so they need no exception. The write enable is never moved.
+It comes from the rising edge in every instance, because it is one net per tile, which hold repair delays
+cheaply, and in most users it is the last signal of the port to settle. The read port stays on the rising
+edge too. Its pins have the same hold time, but they take only the read address and enable, a few nets
+that hold repair can delay once for all tiles.
 
-The replay buffer (``kd_retry``), the flit buffer of the decoder (``kd_rs_flitbuf``) and the transmit class
-queues (``kd_tx_msgq``) launch on the falling edge. The receive class buffers (``kd_rx_msgbuf``) build their
-write data from the three fragments of a beat, and with half a period ``make synth UNIT=kd_rx_msgbuf``
-missed by 651.7 ps (commit ef3311b, from ``i_frag`` through the fragment pick and merges to the write data
-of the macro), so they keep the rising edge. ``kd_ram_1p`` moves its whole port to the falling edge, because
-its one address serves reads and writes. No unit uses it at present.
+The replay buffer (``kd_retry``), the beat RAM of the decoder's flit buffer (``kd_rs_flitbuf``) and the
+transmit class queues (``kd_tx_msgq``) set ``WRITE_ON_FALL``. The error list RAM of the flit buffer does
+not, because its whole write port comes from the fast path through the decoder's status logic (whole-design
+synthesis below). The receive class buffers (``kd_rx_msgbuf``) keep the rising edge as well. With half a
+period ``make synth UNIT=kd_rx_msgbuf`` missed by 651.7 ps on commit ef3311b, from ``i_frag`` through the
+fragment pick and merges to the write data of the macro. Their write data is now built from the word sources
+of the line plan of ``kd_rx_unpack``, and the falling edge has not been tried on that RTL. ``kd_ram_1p``
+moves its whole port to the falling edge, because its one address serves reads and writes. No unit uses it
+at present.
 
 .. list-table::
    :header-rows: 1
@@ -246,7 +255,10 @@ its one address serves reads and writes. No unit uses it at present.
      - +19.0
      - 7eb534c
 
-The figures are from ``make synth UNIT=<module>`` at the slow corner before placement. In ``kd_retry`` the
+The figures are from ``make synth UNIT=<module>`` at the slow corner before placement, on commits before
+5267e2e, so the falling-edge rows still launch the write enable on the falling edge, and the
+``kd_rs_flitbuf`` row has its error list RAM on the falling edge too. They were not taken again on the
+current wrapper, except ``kd_rs_flitbuf`` (Layout results). In ``kd_retry`` the
 worst path runs from the port ``i_st_idx[0]`` to the write address register (no logic), and in
 ``kd_rs_flitbuf`` from ``i_rst_n``, which gates the write enable and is not buffered before placement, so
 that figure can shrink in a layout. In ``kd_rx_msgbuf`` the input delay of the unit run (624.9 ps) leaves
@@ -440,7 +452,7 @@ data and enable of the decoder's error list RAM and of the transmit class queues
 edge, missed by 603.1 ps at the error list RAM, whose whole write port comes from the fast path through
 the status logic, and by 111.2 ps at the write enables of the class queues (1,048,640 cells). The unit
 runs of those modules had not shown this, because their inputs carry the port delay of 30% of the period
-while the logic in front of them takes more (``make budget`` below). The error list RAM now launches on
+while the logic in front of them takes more (``make budget``, Constraints). The error list RAM now launches on
 the rising edge, and every wrapper launches its write enable on the rising edge.
 
 Synthesis flattened the glue of ``kd_link_tx`` into the top level and kept its eight ``kd_tx_msgq``,
@@ -916,8 +928,8 @@ queue of eight entries, it holds 381,331 cells and 63,637.7 um2 (39.5%). Its par
      - 1,441.5
 
 The class buffers dominate: 32,680 cells per class with its RAM, 261,440 in all, 69% of the cells and 76%
-of the area of the unit. Each class repeats the whole path from the three fragments of a beat to its line
-RAM, although a beat carries at most three fragments in all:
+of the area of the unit. Before the line plan each class repeated the whole path from the three fragments
+of a beat to its line RAM, although a beat carries at most three fragments in all:
 
 - Registers (counted in the netlist): a write queue of four 520-bit lines (``wq_r``, 2,080 flip-flops) and
   the open line (``open_line_r``, 512), of the 2,635 flip-flops of a class (2,629 in the two classes of 32
@@ -1064,7 +1076,9 @@ counts of the units concerned have changed by less than 3% since.
    * - unit and change
      - saving
      - cost
-   * - ``kd_flit_packer`` (built): one rotation per source in place of the one-hot 16-way word selects.
+   * - ``kd_flit_packer`` (built, before its own logic was split into ``kd_pack_slot`` and
+       ``kd_pack_assembly``, where the rotations now sit): one rotation per source in place of the one-hot
+       16-way word selects.
        Every word of one source moves by the same amount (the first word for the continuation, the header
        position plus one less the base for a segment), so three 4-bit amounts replace the 16 word indices.
        The amounts are registered from the plan a cycle ahead, as the word indices were, in the form of
@@ -1096,7 +1110,7 @@ counts of the units concerned have changed by less than 3% since.
      - about 7,000 cells and 1,000 um2 per class in logic
      - 18 ``fakeregfile_64x64`` (4,127.8 um2) in place of 9 ``fakeregfile_128x64`` (2,476.7 um2) per
        128-line class, and a second set of 32-line macros for the two small classes, so the area grows
-   * - ``kd_flit_packer``: read the LL message from the holding register of the LL port instead of a copy
+   * - ``kd_pack_assembly``: read the LL message from the holding register of the LL port instead of a copy
      - about 900 cells and 220 um2
      - the port takes its next message a cycle later
 
