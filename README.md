@@ -175,17 +175,20 @@ loss lies in the mapping of the fast path itself, whose RTL did not change.
 | whole design, `kd_adapter` | 1,033,550 and 236 register files (-48.6 ps, `o_llv_index` paths, commit 170c83e) | 1,047,874 and 236 register files (commit 5267e2e) | +200.4 ps |
 
 Layout (`make pnr UNIT=<unit>`, stock OpenROAD flow through routing) takes every unit of up to about 60,000
-cells whole (`kd_regs`, `kd_ll_port`, `kd_train`, `kd_stream`, `kd_tx_fec`) and `kd_lane`, `kd_axi_bridge`,
-`kd_link_tx`, `kd_link_rx` and `kd_rs_dec` by their sub-modules, each distinct module once, all from the one
+cells whole (`kd_regs`, `kd_ll_port`, `kd_train`, `kd_stream`) and `kd_lane`, `kd_axi_bridge`, `kd_link_tx`,
+`kd_link_rx`, `kd_rs_dec` and `kd_tx_fec` by their sub-modules, each distinct module once, all from the one
 `syn/config.mk` and `syn/constraint.sdc`. The glue between sub-modules and the paths between units are
-timed only in the whole-design synthesis. The modules and their state are listed in `doc/implementation.rst`.
-These passed, with every net routed, no router DRC violation and no negative slack:
+timed only in the whole-design synthesis. Two sub-modules that sit inside a path with no register,
+`kd_rs_enc` and `kd_ll_join`, take the port delays of their place in a larger netlist (`make budget`) in
+place of 30% of the period on each port. The modules and their state are listed in
+`doc/implementation.rst`. These passed, with every net routed, no router DRC violation and no negative
+slack:
 
 | module | setup slack slow / fast | hold slack slow / fast | commit |
 | --- | --- | --- | --- |
 | `kd_regs` | +673.2 / +730.1 ps | +33.1 / +17.1 ps | 170c83e |
 | `kd_rx_order` | +96.6 / +449.3 ps | +35.6 / +18.4 ps | 170c83e |
-| `kd_crc_rx` | +403.7 / +923.6 ps | +26.3 / +13.8 ps | 170c83e |
+| `kd_crc_rx` (with `kd_crc32_beat`) | +403.7 / +923.6 ps | +26.3 / +13.8 ps | 170c83e |
 | `kd_rs_syndrome` | +728.7 / +1,082.5 ps | +41.5 / +17.6 ps | 170c83e |
 | `kd_deskew` | +651.3 / +1,211.7 ps | +13.9 / +6.9 ps | f684096 (second attempt, RTL of 170c83e) |
 | `kd_retry` | +347.1 / +345.2 ps | +57.9 / +7.8 ps | c7d15cd (fourth attempt, falling-edge register file write port) |
@@ -194,25 +197,28 @@ These passed, with every net routed, no router DRC violation and no negative sla
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
 | `kd_train` | +377.7 / +627.2 ps | +29.7 / +15.9 ps | 1d72e96 |
 | `kd_stream` | +339.5 / +567.4 ps | +30.3 / +15.9 ps | cf8b963 (RTL of 1d72e96) |
+| `kd_rs_flitbuf` | +267.0 / +306.6 ps | +25.9 / +8.2 ps | ef3311b (third attempt, falling-edge write port) |
+| `kd_rs_chien` | +539.9 / +991.0 ps | +45.6 / +15.2 ps | ef3311b |
+| `kd_pack_slot` | +190.4 / +497.0 ps | +29.0 / +12.6 ps | 4b4f047 |
+| `kd_rs_enc` | +149.3 / +399.8 ps | +47.7 / +23.5 ps | 1aaa0b4 (second attempt, port budgets of `kd_tx_fec`) |
 
-`kd_retry` failed hold repair at the write data of its register files (-91.9 ps after 1,587 hold buffers,
-and -45.4 ps after 2,382 on a version with registered stores, which was not kept). With the falling-edge
-write port of its register file wrappers (commit 9bbe7ca) it routed with no DRC violation and missed only
-by 0.8 ps of hold at the fast corner, on a register file read address fed from a port. The fourth attempt,
-with hold repair aiming at 40 ps for this unit (`syn/config.mk`), passes. The first attempts at
-`kd_rs_flitbuf` (clock buffers between its register files could not be placed) and `kd_deskew` (hold
-repair reached its buffer limit) failed in clock tree synthesis, and `kd_deskew` passed in its second
-attempt. The second attempt at `kd_rs_flitbuf` stopped at the hold buffer limit (-18.0 ps at the write
-data of its register files) and has not run with the falling-edge write port. The layout of `kd_ll_join`
-on commit 170c83e missed setup after clock tree synthesis and was ended by the kernel for lack of memory in
-detailed routing; the joiner now reads its slot tables a cycle ahead and has not been laid out since.
-`kd_tx_fec` is a known miss with the default settings (+12.0 ps of estimated setup slack after global
-routing, detailed routing unfinished; +14.0 ps in the second attempt, whose detailed routing was stopped
-with 2,887 violations at 80% of its first iteration). `kd_rs_bm` is to be laid out as its stage module,
-`kd_rs_bm_stage`, in two parameter sets. `kd_flit_packer` is to be laid out by its sub-modules `kd_pack_slot`,
-`kd_pack_assembly`, `kd_pack_plan` and `kd_credit_report`, of which only `kd_credit_report` has been laid out so far. The other
-sub-modules have not been laid out yet. The LL window at x8 changed `kd_ll_port` after its layout, which
-has not passed again on the current RTL.
+Misses and runs not finished:
+
+- `kd_tx_fec` whole: a miss after two attempts (+14.0 ps after global routing, detailed routing stopped
+  with 2,887 violations). It is laid out by its sub-modules instead: `kd_rs_enc` above and `kd_crc32_beat`
+  inside `kd_crc_rx`.
+- `kd_ll_join`: a miss after two attempts with 30% port delays (-307.1 ps after clock tree synthesis on
+  commit ef3311b, from `i_crc_calc` to `o_vd2_reason`). With the port budgets of the whole design (commit
+  8d2d204) it has +190.3 ps before placement; that layout has not run.
+- `kd_crc_fix`: stopped in detailed routing (2,335 violations in the second iteration, commit ef3311b).
+- `kd_lane_rx` and `kd_lane_tx`: stopped in detailed routing in an earlier round.
+- Not run: `kd_rs_fast`, `kd_rs_forney`, `kd_axi_mgr`, `kd_axi_sub`, `kd_pack_plan`, `kd_rs_bm_stage`
+  (both parameter sets), `kd_rx_unpack`, `kd_rx_msgbuf` (both sets) on the line plan, `kd_tx_msgq`,
+  `kd_pack_assembly`, and `kd_ll_port` on its current RTL.
+
+Since the passes of `kd_retry` and `kd_rs_flitbuf`, every register file write enable and the whole write
+port of the decoder's error list RAM launch on the rising edge (commit 5267e2e), because the whole-design
+synthesis missed at those falling-edge registers. Those two units have not been laid out on that RTL.
 
 `make gatesim` passes its reset check on the netlists of
 `kd_regs`, `kd_rs_dec` and `kd_tx_fec`, and on those of `kd_link_rx` and the whole design on commit 170c83e,
