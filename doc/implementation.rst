@@ -340,10 +340,10 @@ On commit ef3311b, where ``kd_rs_bm`` was one module, ``make synth UNIT=kd_rs_bm
      - +406.0
      - ``i_state[9]`` to ``o_state[400]`` (25)
    * - ``kd_adapter`` (whole design)
-     - 1,047,874 (236 macros)
-     - 164,238.4
-     - +200.4
-     - ``u_rs_dec/g_fast[1].u_fast/c_log_y2_r[1]`` to ``u_rs_dec/u_flitbuf/short_r[2]`` (33)
+     - 981,226 (236 macros)
+     - 158,158.2
+     - +71.6
+     - ``u_link_rx.u_order`` to ``u_link_rx.u_unpack/u_plan/o_plan[113]`` (42)
 
 On commit 170c83e ``kd_link_tx`` missed the clock by 24.3 ps (216,193 cells, 39,495.2 um2) at bit 5 of
 ``rem0_r`` in class queues 3, 1 and 2 (32 levels). Those paths started at ``i_ll_valid`` with its port delay
@@ -402,35 +402,35 @@ decoder:
    * - ``u_forney``
      - +1,081.8
 
-For the whole design the same report gives, per unit instance, on commit 5267e2e and, for comparison, on
+For the whole design the same report gives, per unit instance, on commit b188e6e and, for comparison, on
 commit 170c83e:
 
 .. list-table::
    :header-rows: 1
 
    * - instance of ``kd_adapter``
-     - worst slack on 5267e2e (ps)
+     - worst slack on b188e6e (ps)
      - worst slack on 170c83e (ps)
+   * - ``u_link_rx``
+     - +71.6
+     - +503.0
    * - ``u_rs_dec``
-     - +200.4
+     - +93.4
      - +92.4
    * - outputs and registers of the top level
      - +220.2
      - -48.6
    * - ``u_regs``
-     - +286.7
+     - +286.6
      - +60.9
    * - ``u_link_tx``
      - +318.7
      - +238.0
-   * - ``u_link_rx``
-     - +503.0
-     - +503.0
    * - ``u_tx_fec``
      - +545.7
      - +548.4
    * - ``u_axi_bridge``
-     - +620.5
+     - +603.8
      - +651.0
    * - ``u_lane``
      - +729.8
@@ -445,9 +445,13 @@ commit 170c83e:
      - +1,101.7
      - +1,101.7
 
-The run on commit 5267e2e meets setup with +200.4 ps and took 53 minutes, with at most 3.8 GB resident.
-Its worst paths run from a log register of fast path 1 through the status arbiter of the decoder to the
-short flit mask of the flit buffer (33 levels). An earlier run on commit 7eb534c, with the write address,
+The run on commit b188e6e meets setup with +71.6 ps and took 39 minutes, with at most 3.6 GB resident.
+Its worst paths run from a register of ``kd_rx_order`` through its flit decision (``i_slot_deliver`` of
+the unpacker, which arrives 873.3 ps after the clock on commit 5267e2e by ``make budget``) and the line
+plan of ``kd_rx_unpack`` into the plan register (42 levels). That path came with the line plan. ``make
+synth UNIT=kd_rx_unpack`` gives it +272.8 ps with the decision at the input delay of 624.9 ps. The run on commit 5267e2e, before the line plan, met setup with +200.4 ps (53 minutes, 3.8 GB), with
+its worst paths from a log register of fast path 1 through the status arbiter of the decoder to the short
+flit mask of the flit buffer (33 levels). An earlier run on commit 7eb534c, with the write address,
 data and enable of the decoder's error list RAM and of the transmit class queues launched on the falling
 edge, missed by 603.1 ps at the error list RAM, whose whole write port comes from the fast path through
 the status logic, and by 111.2 ps at the write enables of the class queues (1,048,640 cells). The unit
@@ -582,12 +586,14 @@ gained 13,715 cells, because the gates of the class buffers grew by about 11,900
 Area
 ----
 
-The two tables of this section are from ``make synth UNIT=kd_adapter`` on the RTL of commit 5267e2e. They
-come from its ``synth_stat.txt``, which counts the cells of each module of the hierarchical netlist without
-those of the modules below it. That commit has the packer split into ``kd_pack_slot`` and
-``kd_pack_assembly`` but not yet the split of ``kd_rs_bm`` into stages, which an eqy proof shows to be the
-same logic. The breakdown of the receive link layer further down is from the run on commit 170c83e, and
-that of the packer from the run on commit 376249f and its register names. Neither was redone.
+The two tables of this section are from ``make synth UNIT=kd_adapter`` on the RTL of commit b188e6e, with
+the packer split into ``kd_pack_slot`` and ``kd_pack_assembly``, ``kd_rs_bm`` split into its four stages
+and the line plan of the receive class buffers. They come from its ``synth_stat.txt``, which counts the
+cells of each module of the hierarchical netlist without those of the modules below it. The line plan
+took ``u_link_rx`` from 382,592 cells and 63,803.1 um2 on commit 5267e2e to 317,911 cells and 57,849.3 um2,
+and the whole design from 1,047,874 cells and 164,238.4 um2 to 981,226 cells and 158,158.2 um2. The
+breakdown of the receive link layer further down is from the run on commit 170c83e, and that of the packer
+from the run on commit 376249f and its register names. Neither was redone.
 Areas are in um2 at the slow corner, before placement, so they leave out clock tree, hold and repair
 buffers. Macros are counted as cells, and their area is in the row of the RAM wrapper that holds them.
 
@@ -599,29 +605,29 @@ buffers. Macros are counted as cells, and their area is in the row of the RAM wr
      - area (um2)
      - share of the design
    * - ``u_link_rx``
-     - 382,592 (78)
-     - 63,803.1
-     - 38.8%
+     - 317,911 (78)
+     - 57,849.3
+     - 36.6%
    * - ``u_link_tx``
-     - 232,845 (144)
-     - 42,498.7
-     - 25.9%
+     - 233,197 (144)
+     - 42,529.7
+     - 26.9%
    * - ``u_rs_dec``
-     - 210,811 (14)
-     - 28,437.6
-     - 17.3%
+     - 208,755 (14)
+     - 28,311.9
+     - 17.9%
    * - ``u_axi_bridge``
-     - 79,431
-     - 9,932.5
-     - 6.0%
+     - 79,168
+     - 9,901.0
+     - 6.3%
    * - ``u_lane``
      - 60,879
      - 7,868.9
-     - 4.8%
+     - 5.0%
    * - ``u_tx_fec``
      - 39,902
      - 5,966.4
-     - 3.6%
+     - 3.8%
    * - ``u_stream``
      - 16,185
      - 2,063.6
@@ -629,7 +635,7 @@ buffers. Macros are counted as cells, and their area is in the row of the RAM wr
    * - ``u_train``
      - 11,269
      - 1,555.8
-     - 0.9%
+     - 1.0%
    * - ``u_ll_port``
      - 7,297
      - 1,131.9
@@ -643,17 +649,17 @@ buffers. Macros are counted as cells, and their area is in the row of the RAM wr
      - 51.9
      - 0.0%
    * - whole design
-     - 1,047,874 (236)
-     - 164,238.4
+     - 981,226 (236)
+     - 158,158.2
      - 100%
 
-The 236 macros take 34,130.7 um2 (20.8%) at the areas of their Liberty files: 54 ``fakeregfile_128x64``
+The 236 macros take 34,130.7 um2 (21.6%) at the areas of their Liberty files: 54 ``fakeregfile_128x64``
 and 24 ``fakeregfile_32x46`` in the receive class buffers, 128 ``fakeregfile_32x46`` in the transmit class
 queues and 16 ``fakeregfile_128x64`` in the replay buffer, and 8 ``fakeregfile_64x64`` and 6
-``fakeregfile_32x46`` in the decoder. The 84,327 flip-flops take 30,737.2 um2 (18.7%). Every one is a
+``fakeregfile_32x46`` in the decoder. The 85,512 flip-flops take 31,169.1 um2 (19.7%). Every one is a
 ``DFFHQx4`` or, for the 5,646 falling-edge write registers of the register file wrappers, a ``DFFLQx4``,
-both of 0.3645 um2, more than three times a two-input gate. The runs on commits 376249f, 1d72e96 and
-170c83e had 83,460, 75,148 and 78,431 flip-flops.
+both of 0.3645 um2, more than three times a two-input gate. The runs on commits 376249f, 1d72e96,
+170c83e and 5267e2e had 83,460, 75,148, 78,431 and 84,327 flip-flops.
 
 Every module of the netlist, largest total area first:
 
@@ -669,92 +675,92 @@ Every module of the netlist, largest total area first:
      - 139
      - 8 to 1,683 (1 to 16 macros)
      - 95.6 to 4,704.1
-     - 22.1%
+     - 23.0%
    * - ``kd_rx_msgbuf``
      - 8
-     - 31,095 to 33,687
-     - 3,854.4 to 4,032.6
-     - 19.3%
+     - 23,024 to 24,096
+     - 2,999.1 to 3,141.2
+     - 15.7%
    * - ``kd_tx_msgq``
      - 8
-     - 16,600 to 16,814
-     - 1,771.2 to 1,791.2
-     - 8.7%
-   * - ``kd_rs_bm``
-     - 1
-     - 77,376
-     - 9,082.3
-     - 5.5%
+     - 16,659 to 16,790
+     - 1,777.9 to 1,790.2
+     - 9.0%
+   * - ``kd_rs_bm_stage``
+     - 4
+     - 18,865 to 18,893
+     - 2,231.3 to 2,259.2
+     - 5.7%
    * - ``kd_fifo``
      - 3
      - 5,059 to 20,272
      - 773.2 to 2,823.8
-     - 2.7%
+     - 2.8%
    * - ``kd_rs_fast``
      - 2
-     - 18,421 to 18,927
-     - 2,082.4 to 2,127.3
+     - 18,106 to 18,927
+     - 2,046.0 to 2,127.3
      - 2.6%
    * - ``kd_rs_enc``
      - 2
      - 13,516 to 13,544
      - 2,024.6 to 2,042.4
-     - 2.5%
+     - 2.6%
    * - ``kd_rs_chien``
      - 1
-     - 27,995
-     - 3,700.3
+     - 28,081
+     - 3,712.7
      - 2.3%
-   * - ``kd_rx_unpack``
-     - 1
-     - 28,648
-     - 3,481.1
-     - 2.1%
    * - ``kd_pack_assembly``
      - 1
-     - 26,110
-     - 3,358.7
-     - 2.0%
+     - 26,053
+     - 3,356.2
+     - 2.1%
    * - ``kd_axi_otab``
      - 2
      - 12,928 to 13,293
      - 1,636.9 to 1,668.2
-     - 2.0%
+     - 2.1%
+   * - ``kd_rx_unpack``
+     - 1
+     - 27,607
+     - 3,287.2
+     - 2.1%
    * - ``kd_pack_beat``
      - 2
-     - 14,825 to 15,061
-     - 1,545.8 to 1,571.7
-     - 1.9%
+     - 15,036 to 15,044
+     - 1,559.8 to 1,570.1
+     - 2.0%
    * - ``kd_crc32_beat``
      - 2
      - 10,593
      - 1,549.2
-     - 1.9%
+     - 2.0%
    * - ``kd_ll_join``
      - 1
-     - 24,916
-     - 3,059.6
+     - 24,896
+     - 3,059.9
      - 1.9%
    * - ``kd_rs_forney``
      - 1
-     - 26,487
-     - 3,059.2
+     - 26,307
+     - 3,041.2
      - 1.9%
    * - ``kd_pack_plan``
      - 1
-     - 21,642
-     - 3,022.9
-     - 1.8%
+     - 21,773
+     - 3,033.5
+     - 1.9%
    * - ``kd_crc_fix``
      - 1
-     - 26,038
-     - 2,948.5
-     - 1.8%
+     - 26,299
+     - 2,980.0
+     - 1.9%
    * - ``kd_rs_syndrome``
      - 1
      - 17,762
      - 2,820.4
-     - 1.7%
+     - 1.8%
    * - ``kd_axi_unpack``
      - 2
      - 9,901 to 11,688
@@ -782,14 +788,14 @@ Every module of the netlist, largest total area first:
      - 1.3%
    * - ``kd_rs_flitbuf``
      - 1
-     - 11,907
-     - 1,533.3
-     - 0.9%
+     - 11,933
+     - 1,535.4
+     - 1.0%
    * - ``kd_rs_dec``
      - 1
-     - 11,401
-     - 1,514.4
-     - 0.9%
+     - 11,588
+     - 1,529.9
+     - 1.0%
    * - ``kd_rx_order``
      - 1
      - 10,685
@@ -800,10 +806,15 @@ Every module of the netlist, largest total area first:
      - 7,297
      - 1,131.9
      - 0.7%
+   * - ``kd_rx_line_plan``
+     - 1
+     - 6,841
+     - 1,023.8
+     - 0.6%
    * - ``kd_axi_mgr``
      - 1
-     - 7,028
-     - 952.7
+     - 6,797
+     - 937.1
      - 0.6%
    * - ``kd_regs``
      - 1
@@ -812,8 +823,8 @@ Every module of the netlist, largest total area first:
      - 0.6%
    * - ``kd_axi_sub``
      - 1
-     - 6,138
-     - 833.9
+     - 6,106
+     - 817.9
      - 0.5%
    * - ``kd_pack_offer``
      - 1
@@ -824,7 +835,7 @@ Every module of the netlist, largest total area first:
      - 1
      - 5,845
      - 716.8
-     - 0.4%
+     - 0.5%
    * - ``kd_stream``
      - 1
      - 6,067
