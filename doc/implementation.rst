@@ -1109,7 +1109,8 @@ counts of the units concerned have changed by less than 3% since.
        the open lines held centrally and read eight ways in each of three steps was not built, because it
        keeps the merges and lanes on data and adds the eight-way reads.
      - measured: 49,713 cells and 5,250.6 um2 over the eight buffers and the unpacker (table above),
-       against about 60,000 cells and 6,500 um2 estimated for the central form
+       against about 60,000 cells and 6,500 um2 estimated for the central form. In the whole design
+       ``u_link_rx`` lost 64,681 cells and 5,953.8 um2 (commits 5267e2e and b188e6e)
      - none in function or latency. Slack of the 32-line buffer from -8.7 to +540.1 ps, of the unpacker
        from +240.7 to +272.8 ps
    * - ``kd_pack_plan``: drop the planner variant for a flit with LL in beat 0
