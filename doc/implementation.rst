@@ -1490,7 +1490,7 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_link_tx``, one for all eight
      - 16,179
      - 1,090
-     - not run
+     - pass on commit 1b18226
    * - ``kd_retry``
      - ``kd_link_tx``
      - 4,575 (16 register files)
@@ -1589,7 +1589,7 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_rs_bm`` in ``kd_rs_dec``, stages 0 and 1
      - 18,391
      - 862
-     - not run
+     - pass on commit 26ea14e
    * - ``kd_rs_bm_stage.bypass``
      - ``kd_rs_bm`` in ``kd_rs_dec``, stages 2 and 3
      - 18,917
@@ -1877,6 +1877,22 @@ with other jobs.
      - 2,335 in the second iteration
      - not finished: stopped in detailed routing
      - ef3311b
+   * - ``kd_tx_msgq``
+     - 16,880 after synthesis (16 macros), 21,661 after repair (235 hold buffers)
+     - 3,818, 32%
+     - +101.8 / +226.2
+     - +37.2 / +17.7
+     - 0
+     - pass
+     - 1b18226
+   * - ``kd_rs_bm_stage``
+     - 18,391 after synthesis, 19,600 after repair (71 hold buffers)
+     - 2,283, 42%
+     - +328.7 / +887.4
+     - +70.0 / +17.9
+     - 0
+     - pass
+     - 26ea14e
 
 ``kd_retry`` writes ``i_st_data`` straight into the write data pins of its 16 ``fakeregfile_128x64``. The
 macro library gives a hold time of 50 ps, and the port has a minimum delay of 20 ps, so after clock tree

@@ -57,7 +57,8 @@ Failing tests and missed targets
        f684096, RTL of 170c83e), ``kd_ll_port`` (commit 376249f), ``kd_credit_report``, ``kd_lane_err`` and
        ``kd_train`` (commit 1d72e96), ``kd_stream`` (second attempt, commit cf8b963, the RTL of 1d72e96),
        ``kd_rs_flitbuf`` (third attempt) and ``kd_rs_chien`` (commit ef3311b), ``kd_pack_slot`` (commit
-       4b4f047) and ``kd_rs_enc`` (commit 1aaa0b4, with the port budgets of ``kd_tx_fec``). The LL window at
+       4b4f047), ``kd_rs_enc`` (commit 1aaa0b4, with the port budgets of ``kd_tx_fec``), ``kd_tx_msgq``
+       (commit 1b18226, enable on the rising edge) and ``kd_rs_bm_stage`` (commit 26ea14e). The LL window at
        x8 changed ``kd_ll_port`` after its run, and it has not passed again on the current RTL.
        ``kd_retry`` failed hold repair in clock tree synthesis twice: its write data ran from the port into
        the 50 ps hold time of its register files (-91.9 ps at the buffer limit), and a version with
@@ -76,7 +77,7 @@ Failing tests and missed targets
        synthesis on commit 170c83e and, with 30% of the period on every port, by 307.1 ps on commit ef3311b
        (``i_crc_calc[15]`` to ``o_vd2_reason[0]``). Its layout with the port budgets of its place in the
        design (commit 8d2d204) has not run. ``kd_crc_fix``, ``kd_lane_rx`` and ``kd_lane_tx`` were stopped
-       in detailed routing. Both parameter sets of ``kd_rs_bm_stage``, ``kd_pack_assembly``,
+       in detailed routing. ``kd_rs_bm_stage.bypass``, ``kd_pack_assembly``,
        ``kd_pack_plan`` and the other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``, ``kd_link_rx`` and
        ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists every module with its state).
    * - Formal and model run times

@@ -203,6 +203,8 @@ slack:
 | `kd_rs_chien` | +539.9 / +991.0 ps | +45.6 / +15.2 ps | ef3311b |
 | `kd_pack_slot` | +190.4 / +497.0 ps | +29.0 / +12.6 ps | 4b4f047 |
 | `kd_rs_enc` | +149.3 / +399.8 ps | +47.7 / +23.5 ps | 1aaa0b4 (second attempt, port budgets of `kd_tx_fec`) |
+| `kd_tx_msgq` | +101.8 / +226.2 ps | +37.2 / +17.7 ps | 1b18226 (write address and data on the falling edge, enable on the rising edge) |
+| `kd_rs_bm_stage` | +328.7 / +887.4 ps | +70.0 / +17.9 ps | 26ea14e (stages 0 and 1 of `kd_rs_bm`) |
 
 Misses and runs not finished:
 
@@ -214,8 +216,8 @@ Misses and runs not finished:
   8d2d204) it has +190.3 ps before placement; that layout has not run.
 - `kd_crc_fix`: stopped in detailed routing (2,335 violations in the second iteration, commit ef3311b).
 - `kd_lane_rx` and `kd_lane_tx`: stopped in detailed routing in an earlier round.
-- Not run: `kd_rs_fast`, `kd_rs_forney`, `kd_axi_mgr`, `kd_axi_sub`, `kd_pack_plan`, `kd_rs_bm_stage`
-  (both parameter sets), `kd_rx_unpack`, `kd_rx_msgbuf` (both sets) on the line plan, `kd_tx_msgq`,
+- Not run: `kd_rs_fast`, `kd_rs_forney`, `kd_axi_mgr`, `kd_axi_sub`, `kd_pack_plan`,
+  `kd_rs_bm_stage.bypass`, `kd_rx_unpack`, `kd_rx_msgbuf` (both sets) on the line plan,
   `kd_pack_assembly`, and `kd_ll_port` on its current RTL.
 
 Since the passes of `kd_retry` and `kd_rs_flitbuf`, every register file write enable and the whole write
