@@ -59,18 +59,26 @@ module kd_rx_msgbuf
   kd_line_t direct_line;
   logic [1:0] push_count;
 
+  // Line of one lane of the plan, from the open line and the two picked fragments
+  function automatic kd_line_t plan_line(kd_lane_plan_t lane, logic [LINE_W-1:0] open,
+                                         kd_beat_t first, kd_beat_t second);
+    kd_line_t line;
+    line.som   = lane.som;
+    line.eom   = lane.eom;
+    line.bytes = lane.bytes;
+    for (int w = 0; w < BEAT_WORDS; w++) begin
+      line.data[32*w+:32] =
+          source_word(lane.src[w], open[32*w+:32], first[32*w+:32], second[32*w+:32]);
+    end
+    return line;
+  endfunction
+
   always_comb begin
     for (int w = 0; w < BEAT_WORDS; w++) begin
       open_line_nxt[32*w+:32] = source_word(i_plan.open_src[w], open_line_r[32*w+:32],
                                             first_data[32*w+:32], second_data[32*w+:32]);
     end
-    direct_line.som   = i_plan.lane[0].som;
-    direct_line.eom   = i_plan.lane[0].eom;
-    direct_line.bytes = i_plan.lane[0].bytes;
-    for (int w = 0; w < BEAT_WORDS; w++) begin
-      direct_line.data[32*w+:32] = source_word(i_plan.lane[0].src[w], open_line_r[32*w+:32],
-                                               first_data[32*w+:32], second_data[32*w+:32]);
-    end
+    direct_line = plan_line(i_plan.lane[0], open_line_r, first_data, second_data);
   end
 
   assign push_count = i_plan.lines;
@@ -130,13 +138,7 @@ module kd_rx_msgbuf
           pick = i_plan.lane[2'(k)+2'(direct)];
         end
       end
-      entry_line[e].som   = pick.som;
-      entry_line[e].eom   = pick.eom;
-      entry_line[e].bytes = pick.bytes;
-      for (int w = 0; w < BEAT_WORDS; w++) begin
-        entry_line[e].data[32*w+:32] = source_word(pick.src[w], open_line_r[32*w+:32],
-                                                   first_data[32*w+:32], second_data[32*w+:32]);
-      end
+      entry_line[e] = plan_line(pick, open_line_r, first_data, second_data);
     end
   end
 
