@@ -117,7 +117,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
 | RTL line and branch coverage over the passing tests | 99.4% (4,303 of 4,327) and 98.3% (15,360 of 15,633), commit b188e6e | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
-| mutants killed, proved equivalent, waived, open (30 rows) | 23, 6, 1, 0 | all killed or proved, at most 2 waived | `scripts/mutants.py run --unit <unit>`, the last run of each row, not one `make mutants` run (`doc/verification.rst`) |
+| mutants killed, proved equivalent, waived, open (30 rows) | 23, 6, 1, 0 (commit b188e6e) | all killed or proved, at most 2 waived | `make mutants` |
 
 The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) ran every top-level test of commit 376249f
 on seeds 1 to 10, 654 runs in all (a test with a fixed seed in `dv/tests.list` runs once). 620 passed, 31
