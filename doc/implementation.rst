@@ -1166,9 +1166,9 @@ Gate-level results
      - the 8 event, sequence, hold and replay valid outputs
      - known in all 528 samples; ``o_rp_data``, ``o_rp_end`` and ``o_rp_ll`` hold X
    * - ``kd_adapter``
-     - ``make synth UNIT=kd_adapter`` on commit 170c83e
+     - ``make synth UNIT=kd_adapter`` on commits 170c83e and b188e6e
      - the 22 valid, ready, response, interrupt and link outputs and ``o_phy_tx_data``
-     - known in all 1,518 samples; 2,838 samples of the qualified data outputs hold X
+     - known in all 1,518 samples on both; 2,838 samples of the qualified data outputs hold X
 
 Every figure is from ``make gatesim UNIT=<module>``. The ``kd_tx_fec`` netlist came from the layout run and
 was passed with ``KD_NETLIST``. The outputs that the check treats as data are listed with a reason each in
@@ -1182,7 +1182,8 @@ resident (``/usr/bin/time -v``). On the netlist of commit 170c83e the first run 
 the window verdict lane (``o_llv2_index``, ``o_llv2_tag``, ``o_llv2_commit``, ``o_llv2_reason``) were
 unknown from the last two reset cycles on, because ``syn/gatesim_data.txt`` did not yet list them beside
 those of the first lane. They are loaded only with ``o_llv2_valid``, which was known in every sample, and
-are now listed with that reason. The second run passed in 4 minutes at 10.1 GB resident.
+are now listed with that reason. The second run passed in 4 minutes at 10.1 GB resident. On the netlist of commit b188e6e it passed in 3 minutes
+17 seconds at up to 10.0 GB resident.
 
 Tests on a netlist
 ------------------

@@ -225,7 +225,8 @@ port of the decoder's error list RAM launch on the rising edge (commit 5267e2e),
 synthesis missed at those falling-edge registers. Those two units have not been laid out on that RTL.
 
 `make gatesim` passes its reset check on the netlists of
-`kd_regs`, `kd_rs_dec` and `kd_tx_fec`, and on those of `kd_link_rx` and the whole design on commit 170c83e,
+`kd_regs`, `kd_rs_dec` and `kd_tx_fec`, on that of `kd_link_rx` on commit 170c83e, and on those of the
+whole design on commits 170c83e and b188e6e,
 once the fields of the window verdict lane were listed as data outputs in `syn/gatesim_data.txt`; `make netsim` passes `regs_apb`, `fec_tx` and the three decoder tests on the netlists of `kd_regs`,
 `kd_tx_fec` and `kd_rs_dec`, and `e2e_basic`, `fec16_storm.req` and `mode_walk.req` with the `kd_tx_fec` or
 `kd_regs` netlist in both adapters. `e2e_basic` also passes with the `kd_link_tx` netlist in both adapters, and on the netlist of the whole design (commit 7eb534c, 1,048,640 cells) with `make netsim UNIT=kd_adapter TEST=e2e_basic SEED=1 BUILD_JOBS=2 NETSIM_BLOCKS=5000`, which builds every netlist module of at least 5,000 cells as a Verilator library of its own. On the same build `fec16_storm.req`, `mode_walk.req` and `ll_cut` (seed 11) pass with the latencies and switch gap of the RTL (see `doc/implementation.rst`).
