@@ -1519,7 +1519,8 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_link_tx``
      - 26,888 (``make synth`` of the module, commit 446e3a5)
      - 5,835
-     - not run
+     - not finished on commit 4b4f047 (stopped in detailed
+       routing)
    * - ``kd_rx_msgbuf``
      - ``kd_link_rx``, 128 lines, one for six classes
      - 30,825 to 33,696
@@ -1595,7 +1596,8 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_rs_bm`` in ``kd_rs_dec``, stages 2 and 3
      - 18,917
      - 862
-     - not run
+     - not finished on commit 26ea14e (stopped in detailed
+       routing)
 
 ``kd_rs_bm`` (77,376 cells) is laid out by its stages. The four stages are instances of ``kd_rs_bm_stage``,
 each of which runs two BM iterations on the codeword it holds. Stages 0 and 1 solve every codeword.
@@ -1893,6 +1895,23 @@ with other jobs.
      - +70.0 / +17.9
      - 0
      - pass
+     - 26ea14e
+   * - ``kd_pack_assembly``
+     - 26,888 after synthesis, 34,976 after global routing (1,446 hold buffers)
+     - 3,995, 23%
+     - +469.2 after global routing (estimated)
+     - not reached
+     - 14,537 after the first iteration, 11,183 at
+       40% of the second
+     - not finished: stopped in detailed routing
+     - 4b4f047
+   * - ``kd_rs_bm_stage.bypass``
+     - 18,917 after synthesis (17 hold buffers)
+     - 2,317, 41%
+     - not reached
+     - not reached
+     - 5,965 after the first iteration
+     - not finished: stopped in detailed routing
      - 26ea14e
 
 ``kd_retry`` writes ``i_st_data`` straight into the write data pins of its 16 ``fakeregfile_128x64``. The

@@ -77,9 +77,10 @@ Failing tests and missed targets
        synthesis on commit 170c83e and, with 30% of the period on every port, by 307.1 ps on commit ef3311b
        (``i_crc_calc[15]`` to ``o_vd2_reason[0]``). Its layout with the port budgets of its place in the
        design (commit 8d2d204) has not run. ``kd_crc_fix``, ``kd_lane_rx`` and ``kd_lane_tx`` were stopped
-       in detailed routing. ``kd_rs_bm_stage.bypass``, ``kd_pack_assembly``,
-       ``kd_pack_plan`` and the other sub-modules of ``kd_axi_bridge``, ``kd_link_tx``, ``kd_link_rx`` and
-       ``kd_rs_dec`` have not been laid out (``implementation.rst`` lists every module with its state).
+       in detailed routing, and so were ``kd_pack_assembly`` and ``kd_rs_bm_stage.bypass`` at the end of
+       their first runs. ``kd_rs_fast``, ``kd_rs_forney``, ``kd_axi_mgr``, ``kd_axi_sub``, ``kd_rx_unpack``,
+       ``kd_rx_msgbuf`` on the line plan, ``kd_pack_plan`` and ``kd_ll_port`` on its current RTL have not
+       been laid out (``implementation.rst`` lists every module with its state).
    * - Formal and model run times
      - The ``ll_join`` proof is bounded at 13 steps; 16 steps did not finish within its 30-minute limit.
        With the refusal of flits of the previous link its bounded task took 905 seconds at a load average

@@ -216,9 +216,10 @@ Misses and runs not finished:
   8d2d204) it has +190.3 ps before placement; that layout has not run.
 - `kd_crc_fix`: stopped in detailed routing (2,335 violations in the second iteration, commit ef3311b).
 - `kd_lane_rx` and `kd_lane_tx`: stopped in detailed routing in an earlier round.
-- Not run: `kd_rs_fast`, `kd_rs_forney`, `kd_axi_mgr`, `kd_axi_sub`, `kd_pack_plan`,
-  `kd_rs_bm_stage.bypass`, `kd_rx_unpack`, `kd_rx_msgbuf` (both sets) on the line plan,
-  `kd_pack_assembly`, and `kd_ll_port` on its current RTL.
+- `kd_pack_assembly` (14,537 violations after the first iteration) and `kd_rs_bm_stage.bypass` (5,965):
+  stopped in detailed routing at the end of the round.
+- Not run: `kd_rs_fast`, `kd_rs_forney`, `kd_axi_mgr`, `kd_axi_sub`, `kd_pack_plan`, `kd_rx_unpack`,
+  `kd_rx_msgbuf` (both sets) on the line plan, and `kd_ll_port` on its current RTL.
 
 Since the passes of `kd_retry` and `kd_rs_flitbuf`, every register file write enable and the whole write
 port of the decoder's error list RAM launch on the rising edge (commit 5267e2e), because the whole-design
