@@ -28,6 +28,8 @@ set unit ""
 foreach name {DESIGN_NAME KD_TOP} {
   if {$unit eq "" && [info exists ::env($name)]} { set unit $::env($name) }
 }
+set budget_in {}
+set budget_out {}
 switch -- $unit {
   kd_ll_join {
     # The joiner takes its inputs from registers of the CRC units, the decoder and the raw path, and its
@@ -45,17 +47,17 @@ switch -- $unit {
       o_fc_data 215 o_evt_crc_fail 515 o_evt_uncorr 530 o_evt_corr_symbols 415 o_drained 905 o_slot_fec 1055
       o_slot_flit_num 560
     }
-    foreach {bus delay} $budget_in {
-      set_input_delay -max $delay -clock core_clock -reference_pin $reference [get_ports -regexp "${bus}(\\\[\[0-9\]+\\\])?"]
-    }
-    foreach {bus delay} $budget_out {
-      set_output_delay -max $delay -clock core_clock -reference_pin $reference [get_ports -regexp "${bus}(\\\[\[0-9\]+\\\])?"]
-    }
   }
   kd_rs_enc {
     # The CRC symbols come through the CRC logic of kd_tx_fec (1,287.1 ps), and the parity passes only the
     # insertion select before the output register of kd_tx_fec (112.4 ps)
-    set_input_delay -max 1290 -clock core_clock -reference_pin $reference [get_ports {i_crc_symbols*}]
-    set_output_delay -max 115 -clock core_clock -reference_pin $reference [get_ports {o_parity*}]
+    set budget_in {i_crc_symbols 1290}
+    set budget_out {o_parity 115}
   }
+}
+foreach {bus delay} $budget_in {
+  set_input_delay -max $delay -clock core_clock -reference_pin $reference [get_ports -regexp "${bus}(\\\[\[0-9\]+\\\])?"]
+}
+foreach {bus delay} $budget_out {
+  set_output_delay -max $delay -clock core_clock -reference_pin $reference [get_ports -regexp "${bus}(\\\[\[0-9\]+\\\])?"]
 }
