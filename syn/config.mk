@@ -73,9 +73,10 @@ endif
 
 # ROUTING CONGESTION
 # At 40% and a density of 0.55 the detailed router still had about 2,300 violations in kd_tx_fec in its third
-# iteration, at up to 14.5 GB. A larger core, a lower density and one site of padding beside every cell
-# leave room for pin access in the XOR trees of the encoders and the CRC.
-ifneq ($(filter $(DESIGN_NAME),kd_tx_fec),)
+# iteration, at up to 14.5 GB, and 2,335 in kd_crc_fix (eight look-ups of its correction table into an XOR
+# tree) in its second. A larger core, a lower density and one site of padding beside every cell leave room
+# for pin access in the XOR trees of the encoders and the CRC.
+ifneq ($(filter $(DESIGN_NAME),kd_tx_fec kd_crc_fix),)
 export CORE_UTILIZATION   = 30
 export PLACE_DENSITY      = 0.48
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
