@@ -173,31 +173,16 @@ Weaknesses found by reasoning or probes
        ``kd_adapter`` check that the receive path has drained and is idle by then. ``e2e_basic``,
        ``down_storm``, ``down_storm.d32``, ``retrain_replay_ll``, ``ll_in_replayed_flit`` and
        ``fec16_storm`` pass on seed 1 with both assertions (``make test``).
-   * - Depth of the final copy queue
-     - At x8 a flit can queue two final copies (beat 0 and the window), and the LL port takes one at most
-       every two cycles behind the speculative copies. With four entries, ``ll_slot_slip_x8`` on seed 2
-       overflowed the queue (``a_fc_no_overflow`` fired, so a final copy would have been lost) in the seed
-       sweep. The queue now has eight entries, and ``ll_slot_slip_x8``, ``ll_slot_slip``, ``ll_cut_x8``,
-       ``ll_in_replayed_flit_x8``, ``retrain_replay_ll_x8`` and ``align_slip_x8_fec8`` pass on seeds 1 to
-       10 (``python3 scripts/seed_sweep.py --seeds 1-10 --test ...``). The bound derived from the rates in
-       ``architecture.rst`` (final copy queue) is 7 entries when one is pushed, so 8 entries hold the
-       worst case with no entry to spare. It leaves out hidden final copies, which wait for their poison
-       verdict and can start later than the 4 cycles it assumes, and runs across a mode switch. The highest
-       occupancy was not measured. ``a_fc_no_overflow`` checks the queue in every simulation, and
-       ``a_final_within_four`` of ``kd_ll_port`` the start rule the bound rests on.
    * - Final copy and slot reuse
-     - ``kd_ll_join`` keeps the outcome of a flit in its decoder slot until the final copy leaves its
-       queue, so the slot must retire before the decoder gives it to a new flit. ``a_reuse_after_copy``
-       (no final copy of the slot still queued) and ``a_reuse_after_retire`` (the slot joined, its
-       corrected beat 0 passed and its copy gone, at the latest in the cycle of the reuse) check this in
-       every simulation. They did not fire in the eight ``link_rx`` tests on seeds 1 to 3. In a test copy
-       of ``link_rx_ll_reorder`` whose decoder model holds 16 flits while the raw side waits for it, and
-       whose final copies are taken in 30% of the cycles, the final copy queue overflowed and both
-       assertions fired 7 cycles later, about 190 cycles before the testbench saw a wrong final copy.
-       The lanes never wait for the decoder, so at x16 a slot is taken again 61 cycles after the last
-       beat of its flit, while the corrected beat 0 leaves the decoder at most 40 cycles after that beat.
-       The final copy then has more than 20 cycles to leave, and the two assertions did not fire in the
-       top-level runs named in the row above. No proof bounds this.
+     - The final copy queue of ``kd_ll_join`` holds one copy of each kind per decoder slot and cannot
+       overflow (``architecture.rst``, final copy queue). The margin between a slot's last final copy and
+       the next flit in that slot is shown only within one width and without hidden copies (22 cycles at
+       x16, 58 at x8). Across a switch from x8 to x16, and for a hidden copy that waits for the verdict
+       queue of the LL port, no margin is shown. A flit that takes a slot before it retired is refused at
+       its join, and its LL messages are lost with an aborted or bad verdict. ``a_reuse_after_copy`` and
+       ``a_reuse_after_retire`` fire on such a clash in every simulation and did not fire in the runs
+       listed in ``verification.rst`` for the joiner. No test or proof drives a clash, so the refusal
+       path is covered only by the assertion ``a_clash_refused``, which no run has exercised.
    * - Verdict latency under status bursts
      - With another random stream, ``link_rx_random`` gave a verdict 7 cycles after its status (the unit
        test allows 6) when back-to-back statuses from the decoder model queued a two-pass CRC term in

@@ -784,8 +784,9 @@ module kd_ll_join
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_push |-> !fc_full);
   // Every queued copy owns its RAM address
   a_fc_address_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (fc_push0 |-> !fc_held_r[i_beat_slot]) and (fc_push2 |-> !fc_held2_r[i_beat_slot]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_push0 |-> !fc_held_r[i_beat_slot]);
+  a_fc_window_address_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_push2 |-> !fc_held2_r[i_beat_slot]);
   a_fc_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !fc_empty |-> (fc_head_win ? fc_held2_r[fc_head_slot] : fc_held_r[fc_head_slot]));
