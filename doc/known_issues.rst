@@ -180,9 +180,11 @@ Weaknesses found by reasoning or probes
        x16, 58 at x8). Across a switch from x8 to x16, and for a hidden copy that waits for the verdict
        queue of the LL port, no margin is shown. A flit that takes a slot before it retired is refused at
        its join, and its LL messages are lost with an aborted or bad verdict. ``a_reuse_after_copy`` and
-       ``a_reuse_after_retire`` fire on such a clash in every simulation and did not fire in the runs
-       listed in ``verification.rst`` for the joiner. No test or proof drives a clash, so the refusal
-       path is covered only by the assertion ``a_clash_refused``, which no run has exercised.
+       ``a_reuse_after_retire`` fire on such a clash in every simulation. They did not fire in the nine
+       joiner tests of ``link_rx`` on seeds 1 to 3, nor in ``ll_cut.req``, ``fec16_storm.req``,
+       ``ll_cut_x8``, ``ll_slot_slip``, ``ll_slot_slip_x8``, ``ll_in_replayed_flit``,
+       ``ll_control_slots_x8`` and ``retrain_replay_ll_x8`` on seed 1, where the final copy queue held
+       at most 5 entries. No test or proof drives a clash, so the refusal path has not run.
    * - Verdict latency under status bursts
      - With another random stream, ``link_rx_random`` gave a verdict 7 cycles after its status (the unit
        test allows 6) when back-to-back statuses from the decoder model queued a two-pass CRC term in
