@@ -238,6 +238,7 @@ module tb_link_tx_packer;
   // PEER CREDIT
   logic [NC-1:0] credit_stop;  // the peer frees no line of these classes
   int used_lines[NC];  // lines started and not yet freed
+  int started_lines[NC];
   int freed_total[NC];
   int free_due[NC][$];  // cycle at which each started line is freed
   int free_rate[NC];  // most lines freed per 1,000 cycles, 0 for no limit
@@ -267,6 +268,24 @@ module tb_link_tx_packer;
     end
   end
 
+  // CREDIT REPORT TIES
+  // Two classes get the same number of freed lines right after a flit's last beat; the next report
+  // of either must name the lower class.
+  logic credit_manual;
+  logic tie_armed;
+  logic tie_bump;
+  int tie_class;
+  int tie_first;
+  logic [NC-1:0][CREDIT_W-1:0] reported;
+
+  always @(posedge clk) begin
+    tie_bump <= 1'b0;
+    if (rst_n && tie_armed && beat_valid && beat_idx == 2'd3) begin
+      tie_bump  <= 1'b1;
+      tie_armed <= 1'b0;
+    end
+  end
+
   // LOCAL RECEIVE STATE
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -289,24 +308,6 @@ module tb_link_tx_packer;
       end
       if (nak_sent) nak_pending <= 1'b0;
       else if (($urandom % 200) == 0) nak_pending <= 1'b1;
-    end
-  end
-
-  // CREDIT REPORT TIES
-  // Two classes get the same number of freed lines right after a flit's last beat; the next report
-  // of either must name the lower class.
-  logic credit_manual;
-  logic tie_armed;
-  logic tie_bump;
-  int tie_class;
-  int tie_first;
-  logic [NC-1:0][CREDIT_W-1:0] reported;
-
-  always @(posedge clk) begin
-    tie_bump <= 1'b0;
-    if (rst_n && tie_armed && beat_valid && beat_idx == 2'd3) begin
-      tie_bump  <= 1'b1;
-      tie_armed <= 1'b0;
     end
   end
 
@@ -703,7 +704,6 @@ module tb_link_tx_packer;
   localparam int unsigned READY_LINES = 2 * MAX_LINES_PER_FLIT;
 
   int queued_words[NC];
-  int started_lines[NC];
   int reported_freed[NC];
   int miss[NC];
   int wait_max[NC];

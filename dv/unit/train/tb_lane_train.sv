@@ -797,6 +797,94 @@ module tb_lane_train;
     end
   endtask
 
+  // SIDEBAND MESSAGE CHECK
+  // Every message leaving a side must carry a good CRC-8, and payload bits that a
+  // message type does not define must be zero.
+  int sb_checked[2] = '{0, 0};
+  int sb_quiet_checked[2] = '{0, 0};  // DOWN, READY, ALIVE and acks without payload
+  int sb_len[2] = '{0, 0};
+  logic [1:0][7:0][7:0] sb_msg;
+
+  function automatic logic [7:0] sb_crc8(logic [7:0][7:0] msg);
+    logic [7:0] crc = 8'h00;
+    for (int b = 0; b < 7; b++) begin
+      crc = crc ^ msg[b];
+      for (int i = 0; i < 8; i++) crc = crc[7] ? {crc[6:0], 1'b0} ^ 8'h07 : {crc[6:0], 1'b0};
+    end
+    return crc;
+  endfunction
+
+  // payload bits a message may use, by type byte
+  function automatic logic [39:0] sb_defined(logic [7:0] kind);
+    case (kind)
+      8'h11:   return 40'h00_0000_ffff;
+      8'h91:   return 40'h00_0000_0001;
+      8'h22:   return 40'h00_0003_ffff;
+      8'h33:   return 40'h00_0000_007f;
+      8'hb3:   return 40'h00_0000_00ff;
+      8'h44:   return 40'h00_0000_0007;
+      8'hc4:   return 40'h00_0000_0003;
+      8'h55:   return 40'h00_0000_000f;
+      8'hd5:   return 40'h00_0000_0007;
+      default: return 40'h0;  // MAP, DOWN and READY acks, DOWN, READY, ALIVE
+    endcase
+  endfunction
+
+  function automatic bit sb_no_payload(logic [7:0] kind);
+    return kind inside {8'h66, 8'he6, 8'h77, 8'hf7, 8'h08, 8'ha2};
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (!rst_n[s] || !sb_tx_valid[s]) begin
+        sb_len[s] = 0;
+      end else begin
+        sb_msg[s][sb_len[s]] = sb_tx_data[s];
+        sb_len[s]++;
+        if (sb_len[s] == 8) begin
+          automatic
+          logic [39:0]
+          payload = {
+            sb_msg[s][6], sb_msg[s][5], sb_msg[s][4], sb_msg[s][3], sb_msg[s][2]
+          };
+          automatic logic [39:0] extra = payload & ~sb_defined(sb_msg[s][0]);
+          sb_len[s] = 0;
+          sb_checked[s]++;
+          if (sb_no_payload(sb_msg[s][0])) sb_quiet_checked[s]++;
+          if (sb_crc8(sb_msg[s]) != sb_msg[s][7]) begin
+            $display("%0t side %0d: sideband type %0h CRC %0h, %0h expected", $time, s,
+                     sb_msg[s][0], sb_msg[s][7], sb_crc8(sb_msg[s]));
+            errors++;
+          end
+          if (extra != '0) begin
+            $display("%0t side %0d: sideband type %0h payload %0h sets undefined bits %0h", $time,
+                     s, sb_msg[s][0], payload, extra);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // SIDEBAND AT RESET
+  // The valid is low in every cycle of a reset and in the first cycle after it
+  logic [1:0] rst_n_q;
+  logic [1:0] sb_valid_last;
+  int sb_reset_cut = 0;  // resets that landed in the middle of a message
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (cycle > 1 && rst_n_q[s] && !rst_n[s] && sb_valid_last[s]) sb_reset_cut++;
+      if (cycle > 1 && (!rst_n[s] || !rst_n_q[s]) && sb_tx_valid[s] !== 1'b0) begin
+        $display("%0t side %0d: sideband valid %b in reset or the first cycle after", $time, s,
+                 sb_tx_valid[s]);
+        errors++;
+      end
+      rst_n_q[s] <= rst_n[s];
+      sb_valid_last[s] <= sb_tx_valid[s];
+    end
+  end
+
   // TEST SEQUENCES
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "lane_train_bringup";
@@ -1356,94 +1444,6 @@ module tb_lane_train;
         $display("%0t side 0 ind %0h", $time, g_side[0].u_train.sb_ind_type);
       if (g_side[1].u_train.sb_ind_valid)
         $display("%0t side 1 ind %0h", $time, g_side[1].u_train.sb_ind_type);
-    end
-  end
-
-  // SIDEBAND MESSAGE CHECK
-  // Every message leaving a side must carry a good CRC-8, and payload bits that a
-  // message type does not define must be zero.
-  int sb_checked[2] = '{0, 0};
-  int sb_quiet_checked[2] = '{0, 0};  // DOWN, READY, ALIVE and acks without payload
-  int sb_len[2] = '{0, 0};
-  logic [1:0][7:0][7:0] sb_msg;
-
-  function automatic logic [7:0] sb_crc8(logic [7:0][7:0] msg);
-    logic [7:0] crc = 8'h00;
-    for (int b = 0; b < 7; b++) begin
-      crc = crc ^ msg[b];
-      for (int i = 0; i < 8; i++) crc = crc[7] ? {crc[6:0], 1'b0} ^ 8'h07 : {crc[6:0], 1'b0};
-    end
-    return crc;
-  endfunction
-
-  // payload bits a message may use, by type byte
-  function automatic logic [39:0] sb_defined(logic [7:0] kind);
-    case (kind)
-      8'h11:   return 40'h00_0000_ffff;
-      8'h91:   return 40'h00_0000_0001;
-      8'h22:   return 40'h00_0003_ffff;
-      8'h33:   return 40'h00_0000_007f;
-      8'hb3:   return 40'h00_0000_00ff;
-      8'h44:   return 40'h00_0000_0007;
-      8'hc4:   return 40'h00_0000_0003;
-      8'h55:   return 40'h00_0000_000f;
-      8'hd5:   return 40'h00_0000_0007;
-      default: return 40'h0;  // MAP, DOWN and READY acks, DOWN, READY, ALIVE
-    endcase
-  endfunction
-
-  function automatic bit sb_no_payload(logic [7:0] kind);
-    return kind inside {8'h66, 8'he6, 8'h77, 8'hf7, 8'h08, 8'ha2};
-  endfunction
-
-  always @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
-      if (!rst_n[s] || !sb_tx_valid[s]) begin
-        sb_len[s] = 0;
-      end else begin
-        sb_msg[s][sb_len[s]] = sb_tx_data[s];
-        sb_len[s]++;
-        if (sb_len[s] == 8) begin
-          automatic
-          logic [39:0]
-          payload = {
-            sb_msg[s][6], sb_msg[s][5], sb_msg[s][4], sb_msg[s][3], sb_msg[s][2]
-          };
-          automatic logic [39:0] extra = payload & ~sb_defined(sb_msg[s][0]);
-          sb_len[s] = 0;
-          sb_checked[s]++;
-          if (sb_no_payload(sb_msg[s][0])) sb_quiet_checked[s]++;
-          if (sb_crc8(sb_msg[s]) != sb_msg[s][7]) begin
-            $display("%0t side %0d: sideband type %0h CRC %0h, %0h expected", $time, s,
-                     sb_msg[s][0], sb_msg[s][7], sb_crc8(sb_msg[s]));
-            errors++;
-          end
-          if (extra != '0) begin
-            $display("%0t side %0d: sideband type %0h payload %0h sets undefined bits %0h", $time,
-                     s, sb_msg[s][0], payload, extra);
-            errors++;
-          end
-        end
-      end
-    end
-  end
-
-  // SIDEBAND AT RESET
-  // The valid is low in every cycle of a reset and in the first cycle after it
-  logic [1:0] rst_n_q;
-  logic [1:0] sb_valid_last;
-  int sb_reset_cut = 0;  // resets that landed in the middle of a message
-
-  always @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
-      if (cycle > 1 && rst_n_q[s] && !rst_n[s] && sb_valid_last[s]) sb_reset_cut++;
-      if (cycle > 1 && (!rst_n[s] || !rst_n_q[s]) && sb_tx_valid[s] !== 1'b0) begin
-        $display("%0t side %0d: sideband valid %b in reset or the first cycle after", $time, s,
-                 sb_tx_valid[s]);
-        errors++;
-      end
-      rst_n_q[s] <= rst_n[s];
-      sb_valid_last[s] <= sb_tx_valid[s];
     end
   end
 
