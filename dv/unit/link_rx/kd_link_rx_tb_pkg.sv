@@ -270,6 +270,15 @@ package kd_link_rx_tb_pkg;
       return per_cw[0] > 4 || per_cw[1] > 4;
     endfunction
 
+    // Fast path: FEC on and at most two corrections in each codeword
+    function bit fast();
+      int per_cw[2];
+      if (fec == 0 || err_mode == ERR_UNCORR) return 0;
+      per_cw = '{0, 0};
+      foreach (fix_pos[e]) per_cw[fix_pos[e]%2]++;
+      return per_cw[0] <= 2 && per_cw[1] <= 2;
+    endfunction
+
     // The decoder reads the flit kind from beat 0 as it leaves, corrected or, when uncorrectable, raw
     function bit leaves_short();
       kd_hdr_t h;

@@ -57,6 +57,7 @@ module tb_kd_link_rx;
   logic o_evt_ll_poison;
   logic o_idle;
   logic o_drained;
+  bit raw_read_x8 = 0;  // the lane layer reads every flit at x8
 
   kd_link_rx dut (
       .i_clk              (i_clk),
@@ -138,7 +139,6 @@ module tb_kd_link_rx;
   int ready_pct = 80;
   int fc_ready_pct = 70;
   int gap_pct = 20;
-  bit raw_read_x8 = 0;  // the lane layer reads every flit at x8
   int naks_sent;
   int crc_fail_seen;
   int uncorr_seen;
@@ -211,6 +211,10 @@ module tb_kd_link_rx;
   bit raw_skip;
   int down_left;  // link-down cycles still to drive
   bit down_on_cut;  // the next cut flit takes the link down
+  int aborts_cut;
+  int aborts_with_beat;
+  int aborts_whole;
+  longint spec_due[$];  // cycles of the speculative LL copies still to come
 
   always @(posedge i_clk) begin
     i_raw_valid <= 1'b0;
@@ -285,10 +289,12 @@ module tb_kd_link_rx;
   end
 
   // DECODER OUTPUT MODEL
-  // Statuses leave when due, one per cycle, out of flit order. Corrected beats leave in flit order with
-  // the decoder's timing: the beats of a flit back to back, the first one 2 cycles after the status at
-  // the earliest, or 4 when the CRC term takes two passes. An idle flit without an LL message leaves
-  // as its beat 0 alone.
+  // Statuses leave when due, one per cycle, out of flit order, with the status rule of the decoder: a
+  // fast status goes first, and in the two cycles after a two-pass status at most one status leaves
+  // and never another two-pass one. A slower status leaves the first of those cycles to a fast status
+  // due in the second. Corrected beats leave in flit order with the decoder's timing: the beats of a
+  // flit back to back, the first one 2 cycles after the status at the earliest, or 4 when the CRC term
+  // takes two passes. An idle flit without an LL message leaves as its beat 0 alone.
   localparam int FIRST_BEAT_WAIT = 2;
   localparam int TWO_PASS_WAIT = 2;
 
@@ -297,6 +303,15 @@ module tb_kd_link_rx;
   bit out_skip;
   bit out_short;
   int short_flits;
+  longint two_pass_at;  // cycle of the last two-pass status
+  bit two_pass_next_used;  // a status left in the cycle after it
+  int two_pass_statuses;
+  int two_pass_held;  // cycles in which the rule held back a due status
+
+  function automatic bit status_before(flit_c a, flit_c b);
+    if (a.fast() != b.fast()) return a.fast();
+    return a.status_cycle < b.status_cycle;
+  endfunction
 
   always @(posedge i_clk) begin
     i_dec_status_valid <= 1'b0;
@@ -304,15 +319,40 @@ module tb_kd_link_rx;
     if (tb_reset) begin
       beat_cur = null;
       out_skip = 0;
+      two_pass_at = -8;
+      two_pass_next_used = 0;
     end else begin
       int pick;
+      longint now;
+      bit first_after;
+      bit second_after;
+      bit due;
+      now = cycle + 1;
+      first_after = (now == two_pass_at + 1);
+      second_after = (now == two_pass_at + 2);
       pick = -1;
+      due = 0;
       foreach (stat_pend[k]) begin
-        if (stat_pend[k].status_cycle <= cycle + 1 &&
-            (pick < 0 || stat_pend[k].status_cycle < stat_pend[pick].status_cycle))
-          pick = k;
+        if (stat_pend[k].status_cycle <= now) begin
+          due = 1;
+          if (!((first_after || second_after) && stat_pend[k].two_pass()) &&
+              !(second_after && two_pass_next_used) &&
+              (pick < 0 || status_before(stat_pend[k], stat_pend[pick])))
+            pick = k;
+        end
       end
+      if (pick >= 0 && first_after && !stat_pend[pick].fast()) begin
+        foreach (stat_pend[k]) if (stat_pend[k].fast() && stat_pend[k].status_cycle == now + 1) pick = -1;
+      end
+      if (due && pick < 0) two_pass_held++;
       if (pick >= 0) begin
+        if (stat_pend[pick].two_pass()) begin
+          two_pass_at = now;
+          two_pass_next_used = 0;
+          two_pass_statuses++;
+        end else if (first_after) begin
+          two_pass_next_used = 1;
+        end
         i_dec_status_valid <= 1'b1;
         i_dec_status <= stat_pend[pick].status();
         if (stat_pend[pick].emitted) begin
@@ -357,11 +397,54 @@ module tb_kd_link_rx;
     end
   end
 
+  // CRC TERM BOUND
+  // With the status rule a single-pass term comes 2 cycles after its status and a two-pass term 3 or
+  // 4, never later than the first beat of its flit.
+  // The term takes two passes when a codeword has a correction inside the CRC span in entries 4 to 7
+  function automatic bit status_two_pass(kd_dec_status_t status);
+    for (int e = 0; e < MAX_ERRS; e++)
+    if ((e % (MAX_ERRS / 2)) >= 4 && status.errs[e].valid &&
+        int'(status.errs[e].pos) < crc_span(int'(status.fec)))
+      return 1;
+    return 0;
+  endfunction
+
+  longint term_status_at[16];
+  bit term_two_pass[16];
+  int term_wait[16];  // 0 until the term has come
+  int term_wait_max;
+  int two_pass_tight;  // latest two-pass term with the first beat of its flit at its earliest
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || tb_reset) begin
+      foreach (term_status_at[k]) term_status_at[k] = -1;
+    end else begin
+      if (dut.fix_valid) begin
+        int wait_cycles;
+        wait_cycles = int'(cycle - term_status_at[dut.fix_slot]);
+        if (term_status_at[dut.fix_slot] < 0 || term_wait[dut.fix_slot] != 0)
+          fail("CRC term without a status");
+        else if (term_two_pass[dut.fix_slot] ? (wait_cycles < 3 || wait_cycles > 4) : (wait_cycles != 2))
+          fail($sformatf("CRC term %0d cycles after its status, two passes %0d", wait_cycles,
+                         term_two_pass[dut.fix_slot]));
+        if (wait_cycles > term_wait_max) term_wait_max = wait_cycles;
+        term_wait[dut.fix_slot] = wait_cycles;
+      end
+      if (i_dec_beat_valid && i_dec_beat_idx == '0 && term_wait[i_dec_beat_slot] == 4 &&
+          cycle - term_status_at[i_dec_beat_slot] == FIRST_BEAT_WAIT + TWO_PASS_WAIT)
+        two_pass_tight++;
+      if (i_dec_status_valid) begin
+        term_status_at[i_dec_status.slot] = cycle;
+        term_two_pass[i_dec_status.slot] = status_two_pass(i_dec_status);
+        term_wait[i_dec_status.slot] = 0;
+      end
+    end
+  end
+
   // READY, NAK RESPONSE AND MONITORS
   bit nak_hold;
   int fc_draw;
   longint ll_free_at;
-  longint spec_due[$];
 
   always @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) i_cls_ready[c] <= ($urandom_range(0, 99) < ready_pct);
@@ -476,7 +559,7 @@ module tb_kd_link_rx;
                  "verdict %0d cycles after its status, at most two errors per codeword", latency));
         end else begin
           if (latency > max_vd_latency_any) max_vd_latency_any = int'(latency);
-          if (latency > 6) fail($sformatf("verdict %0d cycles after its status", latency));
+          if (latency > 4) fail($sformatf("verdict %0d cycles after its status", latency));
         end
         foreach (model.vds[k]) if (found < 0 && model.vds[k].index == int'(o_vd_index)) found = k;
         if (found < 0) fail($sformatf("verdict for index %0d not expected", o_vd_index));
@@ -555,9 +638,6 @@ module tb_kd_link_rx;
   // IDLE
   // Low from a raw beat 0 that is taken until the flit has its verdict: while a raw flit is open,
   // while a complete flit waits for its status, and while an issued status waits for its verdict.
-  int aborts_cut;
-  int aborts_with_beat;
-  int aborts_whole;
   int idle_high_cycles;
   bit raw_open_seen;
 
@@ -792,6 +872,7 @@ module tb_kd_link_rx;
       "link_rx_ll_reorder": run_ll_reorder();
       "link_rx_stale_up": run_stale_up();
       "link_rx_win_lookalike": run_win_lookalike();
+      "link_rx_status_burst": run_status_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     check_end();
@@ -808,6 +889,9 @@ module tb_kd_link_rx;
       fail("random run missed an abort case");
     if (test_name == "link_rx_random" && (short_flits == 0 || release_meets_beat0 == 0))
       fail("random run missed a short flit released as the next beat 0 reaches the decision");
+    if (test_name == "link_rx_status_burst" &&
+        (two_pass_tight == 0 || two_pass_held == 0 || release_meets_beat0 == 0))
+      fail("status bursts missed a two-pass flit decided at the latest, a status held by the rule or a release with the next beat 0");
     if (!o_idle) fail("not idle after the drain");
     if (!o_drained) fail("flits of a link-down still held after the drain");
     $display(
@@ -830,6 +914,9 @@ module tb_kd_link_rx;
     $display(
         "RESULT %s: idle flits sent as beat 0 alone %0d, their release with the next beat 0 at the decision %0d, and with its decision %0d",
         test_name, short_flits, release_meets_beat0, release_meets_take);
+    $display(
+        "RESULT %s: CRC term at most %0d cycles after its status, two-pass statuses %0d, held by the status rule %0d cycles, two-pass terms at the first beat %0d",
+        test_name, term_wait_max, two_pass_statuses, two_pass_held, two_pass_tight);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

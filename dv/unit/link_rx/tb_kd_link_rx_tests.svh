@@ -835,3 +835,108 @@ task automatic run_win_lookalike();
   drain(5000);
   raw_read_x8 = 0;
 endtask
+
+// STATUS BURSTS
+// Statuses as dense as the status rule of the decoder lets them come, and every flit's beats as early
+// as the decoder gives them. Short idle flits ahead of a burst empty the beat output, so that a flit
+// whose CRC term takes two passes leaves at its earliest cycle while the statuses behind it hold its
+// second pass back as long as the rule allows. Status delays stay within the decoder's budgets.
+localparam int OFF_STATUS = 2;
+localparam int FAST_STATUS = 5;
+localparam int SLOW_STATUS = 22;
+
+int burst_seq = 0;
+
+// Corrections in one codeword, all inside the CRC span
+function automatic void correct_in(flit_c f, int codeword, int count);
+  int positions[$];
+  while (positions.size() < count) begin
+    int p;
+    p = 2 * $urandom_range(0, crc_span(f.fec) / 2 - 1) + codeword;
+    if (!(p inside {positions})) positions.push_back(p);
+  end
+  f.corrupt(ERR_CORR, positions);
+endfunction
+
+function automatic flit_c burst_flit(int fec, int corrections, int delay);
+  flit_c f;
+  f = packed_flit(fec, 0, burst_seq);
+  if (f.ftype == FT_PAYLOAD) burst_seq = (burst_seq + 1) % 1024;
+  if (corrections > 0) correct_in(f, $urandom_range(0, 1), corrections);
+  f.status_delay = delay;
+  f.beat_delay = 0;
+  return f;
+endfunction
+
+function automatic flit_c burst_short(int fec, int delay);
+  flit_c f;
+  f = idle_flit(fec, 0);
+  f.status_delay = delay;
+  f.beat_delay = 0;
+  return f;
+endfunction
+
+// Status delay of a flit with this many corrections per codeword at most
+function automatic int burst_delay(int fec, int corrections);
+  if (fec == 0) return $urandom_range(OFF_STATUS, OFF_STATUS + 1);
+  if (corrections <= 2) return FAST_STATUS;
+  return $urandom_range(FAST_STATUS + 1, SLOW_STATUS);
+endfunction
+
+task automatic run_status_burst();
+  gap_pct = 0;
+  fc_ready_pct = 100;
+  burst_seq = 0;
+
+  // A two-pass status with six statuses due right behind it, all at 16 parity
+  for (int round = 0; round < 40; round++) begin
+    int lead;
+    for (int k = 0; k < 3; k++) send(burst_short(2, FAST_STATUS));
+    lead = (round < 20) ? SLOW_STATUS : $urandom_range(FAST_STATUS + 1, SLOW_STATUS);
+    send(burst_flit(2, $urandom_range(5, 8), lead));
+    for (int k = 1; k <= 6; k++) begin
+      int delay;
+      delay = lead - 3 * k;
+      if (delay <= FAST_STATUS) begin
+        // Too early for the slow path, so a fast flit on the fast path's time
+        if ($urandom_range(0, 3) == 0) send(burst_short(2, FAST_STATUS));
+        else send(burst_flit(2, $urandom_range(0, 2), FAST_STATUS));
+      end else if (round % 4 == 3 && k == 1) begin
+        // Another two-pass status, which the rule moves out of the two cycles
+        send(burst_flit(2, $urandom_range(5, 8), delay));
+      end else begin
+        send(burst_flit(2, $urandom_range(3, 4), delay));
+      end
+    end
+  end
+  drain(20000);
+
+  // A slow flit holds back the fast flits behind it, and short flits work the lag off
+  for (int round = 0; round < 12; round++) begin
+    send(burst_flit(2, $urandom_range(5, 8), SLOW_STATUS));
+    for (int k = 0; k < 8; k++) send(burst_flit(2, $urandom_range(0, 2), FAST_STATUS));
+    for (int k = 0; k < 8; k++) send(burst_short(2, FAST_STATUS));
+  end
+  drain(20000);
+
+  // Without FEC, short flits between payload flits at the earliest status
+  for (int k = 0; k < 200; k++) begin
+    if ($urandom_range(0, 2) == 0) send(burst_short(0, OFF_STATUS));
+    else send(burst_flit(0, 0, burst_delay(0, 0)));
+  end
+  drain(20000);
+
+  // Random flits within the budgets, 8 and 16 parity
+  for (int k = 0; k < 1500; k++) begin
+    int fec;
+    int corrections;
+    int r;
+    fec = ((k / 100) % 2 == 0) ? 2 : 1;
+    r = $urandom_range(0, 99);
+    corrections = (r < 35) ? 0 : (r < 65) ? $urandom_range(1, 2) : (r < 85 || fec == 1) ?
+        $urandom_range(3, 4) : $urandom_range(5, 8);
+    if ($urandom_range(0, 99) < 25) send(burst_short(fec, burst_delay(fec, 0)));
+    else send(burst_flit(fec, corrections, burst_delay(fec, corrections)));
+  end
+  drain(40000);
+endtask
