@@ -219,6 +219,27 @@ status rule in every simulation, and ``tb_rs_dec`` checks the bound on the terms
 with the decoder's own statuses. In ``tb_rs_dec`` on seeds 1 to 3 a status without FEC left at most 3
 cycles after its last beat (2 without the rule), and the slow path stayed within its budget of 22.
 
+The rule also keeps the flit decisions ahead of the beats. ``kd_rx_unpack`` reads the decision of a flit
+two cycles after each of its beats leaves the decoder (``a_decision_ready``), and ``kd_rx_order`` takes
+the decision in the cycle of the flit's CRC term once every older flit is decided. The first beat of a
+flit leaves 2 cycles after a single-pass status at the earliest and 4 cycles after a two-pass one, which
+is no earlier than its term. Every flit is therefore decided by the cycle in which its first beat leaves,
+two cycles before the unpacker reads the decision. An older flit has left the decoder before it and is
+decided by then as well. The slot release of a short flit cannot clear the decision of a newer flit
+either, as shown under decoder output below.
+
+A failure of ``a_decision_ready`` was reported for an earlier decoder model of ``tb_kd_link_rx``. That
+model gave its statuses one per cycle in any order and did not keep the two-pass rule. We reproduced the
+failure with ``link_rx_status_burst`` on a copy of the testbench whose model drops the rule again. A
+two-pass status in cycle t of its first round is followed by single-pass statuses in cycles t+1 to
+t+5. These go ahead of its second pass in ``kd_crc_fix``, which is left for t+6, so its term is due in
+t+8. Its first beat leaves in t+4 and reaches the decision stage in t+6 with the flit still undecided,
+where the assertion stopped the run. The real decoder cannot give this
+pattern, because it gives at most one status in the two cycles after a two-pass status, so the second
+pass is made by t+2 and the term comes by t+4. The model of ``tb_kd_link_rx`` now keeps the rule and the
+RTL is unchanged. ``tb_kd_link_rx`` fails on a term that is not 2 cycles after a single-pass status or 3
+to 4 cycles after a two-pass one.
+
 Decoder output
 --------------
 

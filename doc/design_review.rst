@@ -480,9 +480,11 @@ that only looks idle through an error fails. The rows below are the gaps it foun
        on its own tree in the seven ``link_rx`` tests on seeds 1 to 20, never failed
        ``a_decision_ready``. It failed ``a_fc_no_overflow`` of ``kd_ll_join`` in ``link_rx_ll`` and
        ``link_rx_ll_reorder``, because it also sent idle flits with an LL message short. The reported
-       failure was not reproduced and stays untraced.
+       failure was reproduced with ``link_rx_status_burst`` and a model that breaks the two-pass rule of
+       the decoder statuses, and is traced in ``architecture.rst`` (decoder statuses).
      - ``link_rx_random`` (requires a release in the cycle in which the next beat 0 reaches the decision
-       stage), the other ``link_rx`` tests, and ``a_decision_ready`` in every top-level test
+       stage), ``link_rx_status_burst``, the other ``link_rx`` tests, and ``a_decision_ready`` in every
+       top-level test
    * - S3
      - The lag bound of 18 cycles and the catch-up counts come from the slowest beat latency measured in
        ``tb_rs_dec``, not from a stated bound. A decoder within the 40-cycle verdict limit but slower on

@@ -198,17 +198,16 @@ Weaknesses found by reasoning or probes
        beat of its flit, while the corrected beat 0 leaves the decoder at most 40 cycles after that beat.
        The final copy then has more than 20 cycles to leave, and the two assertions did not fire in the
        top-level runs named in the row above. No proof bounds this.
-   * - Verdict latency under status bursts
-     - With another random stream, ``link_rx_random`` gave a verdict 7 cycles after its status (the unit
-       test allows 6) when back-to-back statuses from the decoder model queued a two-pass CRC term in
-       ``kd_crc_fix``. That model does not keep the status rule of the real decoder
-       (``architecture.rst``), which leaves one of the two cycles after a two-pass status free and so
-       bounds every term by 4 cycles. The four ``rs_dec`` tests feed a real ``kd_crc_fix`` with the
-       decoder's own statuses and fail on a term more than 4 cycles after its status. On seeds 1 to 3 the
-       worst term came 3 or 4 cycles after its status. The rule is checked by assertions in simulation, and
-       no proof covers it or the term bound. The in-order flit decisions of ``kd_rx_order`` rely on a term
-       at most 2 cycles after the first corrected beat of its flit, which the assertion
-       ``a_decision_ready`` of ``kd_rx_unpack`` checks in every run.
+   * - Status rule without a proof
+     - The status rule of the decoder (``architecture.rst``) leaves one of the two cycles after a two-pass
+       status free and so bounds every CRC term by 4 cycles. The in-order flit decisions of
+       ``kd_rx_order`` rely on that bound (``a_decision_ready`` of ``kd_rx_unpack``). The four ``rs_dec``
+       tests feed a real ``kd_crc_fix`` with the decoder's own statuses and fail on a term more than 4
+       cycles after its status. On seeds 1 to 3 the worst term came 3 or 4 cycles after its status. The
+       decoder model of ``tb_kd_link_rx`` keeps the rule, and the testbench fails on a term other than 2
+       cycles after a single-pass status or 3 to 4 after a two-pass one, and on a verdict more than 4
+       cycles after its status. The rule is checked by assertions and these tests in simulation, and no
+       proof covers it or the term bound.
    * - Flit 0 boundary
      - The receiver opens flit 0 in the first cycle in which one half of the active lanes carries no end
        word. A data word of flit 0 that passes for an end word in both halves at once still delays the
@@ -241,11 +240,13 @@ Weaknesses found by reasoning or probes
    * - Short idle flits in the receive unit test
      - The decoder model of ``tb_kd_link_rx`` sends idle flits without an LL message as beat 0 alone, with
        the decoder's beat timing: the first beat 2 cycles after the status at the earliest (4 when the CRC
-       term takes two passes) and the beats of a flit back to back. Its statuses still differ from the
-       decoder's. They can come up to 30 cycles after the last beat, past the 22 of the budget, and in
-       bursts of one per cycle, which queue two-pass CRC terms (see the verdict latency row above). The
-       ``a_decision_ready`` failure reported for an earlier version of the model was not reproduced
-       (``design_review.rst``, S2).
+       term takes two passes) and the beats of a flit back to back. Its statuses keep the status rule of
+       the decoder, but their delays are set per test. Only ``link_rx_status_burst`` keeps them within the
+       decoder's budgets (2 or 3 cycles after the last beat without FEC, 5 on the fast path, 6 to 22 on the
+       slow path). The other tests give statuses up to 30 cycles after the last beat, and their fast
+       statuses need not keep the fixed time of the fast path, so two of them can be due in one cycle,
+       which the decoder never gives. The model then delays one of them. The ``a_decision_ready`` failure
+       reported for an earlier model is traced in ``architecture.rst`` (decoder statuses).
    * - Line limit in the receive unit tests
      - The packer models of ``tb_kd_link_rx`` and ``tb_kd_rx_msgbuf`` limit the lines a flit starts per
        class (credit units) to four, where ``interface.rst`` and the packer limit the lines it writes

@@ -84,7 +84,7 @@ Unit tests
        also checked in beat 0 alone
    * - ``link_rx_unpack``, ``link_rx_msgbuf``, ``link_rx_repeat``, ``link_rx_quick_up``,
        ``link_rx_ll_number``, ``link_rx_ll_reorder``, ``link_rx_stale_up``, ``link_rx_win_lookalike``,
-       ``link_rx_random.short_reset``
+       ``link_rx_status_burst``, ``link_rx_random.short_reset``
      - ``kd_link_rx``
      - every acceptance case, NAK once per episode, a corrupted header, LL verdict cases, out-of-order
        statuses, three segment headers in a beat, line writes from short messages; payload and idle flits
@@ -95,7 +95,11 @@ Unit tests
        each drained within 120 cycles with every owed verdict given first. The decoder model keeps the
        decoder's beat timing and sends idle flits without an LL message as beat 0 alone, and
        ``link_rx_random`` must see the release of such a flit in the cycle in which the next beat 0
-       reaches the decision stage. Error episodes that open before the NAK of the previous one is sent
+       reaches the decision stage. The model keeps the status rule of the decoder, and every CRC term must
+       come 2 cycles after a single-pass status or 3 to 4 after a two-pass one. ``link_rx_status_burst``
+       gives the densest statuses the rule allows, with status delays within the decoder's budgets, and
+       must see a two-pass flit whose first beat leaves in the cycle of its term, 4 cycles after its
+       status. Error episodes that open before the NAK of the previous one is sent
        share it. ``link_rx_stale_up`` brings the link up four times with six flits of the old link still
        in the decoder (LL, payload with sequence 0, control, uncorrectable), which are refused while the
        new link reuses their message and sequence numbers; type 1 flits read at x8 with window-shaped data in
