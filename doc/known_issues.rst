@@ -36,6 +36,14 @@ Failing tests and missed targets
        and by the review's count such a flit gives it about 20, so a turn of weight 15 spans about 46
        slots (W6 in ``design_review.rst``). Seeds 1 and 2 give the same figures. The bound or its turn
        term is for the owner of the specification to decide.
+   * - ``ll_fc_stress_x8``
+     - The test asks for at least one spurious LL copy in each direction, made by an LL bit set in a
+       payload flit without a message in beat 0. With LL in 70% of the cycles at x8 nearly every payload
+       flit carries a message there, so the lane model found 0 or 1 such flit per direction, and the
+       check failed on seeds 1 and 2. It is a limit of the testbench, not of the design. Every other check
+       of the test passed on those seeds. A lower LL rate at x8 in the first half of the test (about 25%,
+       which leaves a third of the flits without a beat 0 message) would give such flits. That change was
+       not run.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 16 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
@@ -112,12 +120,12 @@ Features not yet built
    * - Held window message at the top level
      - A window message stopped in the packer by an abort is held and sent again after the retrain, or
        dropped at a link-down. At the ports a held message differs from one still in the holding register
-       only by ``o_ll_ready`` being high in the cycle in which ``o_link_up`` falls, so
-       ``ll_held_down_x8`` picks its write offset by that cycle, and fails when none of the ten offsets
-       it sweeps shows it. In its coverage data on seeds 1 to 3 the cover points ``c_held_taken_again``
-       and ``c_held_dropped`` (now in ``kd_pack_assembly``) were hit once each, at that offset (2 cycles before
-       the rise of ``o_ll_ready``). ``align_slip_x8_fec8`` hit ``c_held_taken_again`` once on each of
-       seeds 1, 2, 7 and 10.
+       only by ``o_ll_ready`` being high in the cycle in which ``o_link_up`` falls. ``ll_held_down_x8``
+       therefore reads the held flag of ``kd_pack_assembly`` by hierarchical path and tries write offsets
+       around the window take until an abort holds the message. On seeds 1 to 3 the fourth try (2 cycles
+       before the take) held it. A netlist build (``KD_NETSIM``) has no such path, so the test fails there
+       rather than run blind. ``align_slip_x8_fec8`` hit ``c_held_taken_again`` once on each of seeds 1, 2,
+       7 and 10.
    * - Exact cycles of three model cases
      - ``retry_ack_passes_pointer``, ``retry_ack_during_replay_read`` and ``mode_switch_request_cycle`` need
        one exact transmitter cycle that the ports cannot aim at, so those tests sweep the timing instead.
@@ -182,8 +190,11 @@ Weaknesses found by reasoning or probes
        10 (``python3 scripts/seed_sweep.py --seeds 1-10 --test ...``). The bound derived from the rates in
        ``architecture.rst`` (final copy queue) is 7 entries when one is pushed, so 8 entries hold the
        worst case with no entry to spare. It leaves out hidden final copies, which wait for their poison
-       verdict and can start later than the 4 cycles it assumes, and runs across a mode switch. The highest
-       occupancy was not measured. ``a_fc_no_overflow`` checks the queue in every simulation, and
+       verdict and can start later than the 4 cycles it assumes, and runs across a mode switch.
+       ``ll_fc_stress_x8`` reads the occupancy by hierarchical path under LL in both positions, aimed
+       faults that give final copies and hidden messages, slow flits ahead of fast ones and FEC switches,
+       and found a peak of 5 entries on seeds 1 and 2; ``ll_fc_stress`` found 2 at x16. Neither run
+       reached the derived 7, so the margin of the last entry is not shown by a test. ``a_fc_no_overflow`` checks the queue in every simulation, and
        ``a_final_within_four`` of ``kd_ll_port`` the start rule the bound rests on.
    * - Final copy and slot reuse
      - ``kd_ll_join`` keeps the outcome of a flit in its decoder slot until the final copy leaves its

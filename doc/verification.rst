@@ -20,7 +20,10 @@ Testbench
   reversal, random symbol errors aimed at exact codeword symbols (it follows ``o_tx_flit_start`` and the
   flit layout), bursts, a stuck lane, uncorrectable flits, and sideband delay and corruption. An aimed
   fault picks its flit by type, sequence number, credit class, LL bit or NAK bit, and the sideband can
-  lose the next message of a given type. The lanes can slip by a few cycles, which loses the flit
+  lose the next message of a given type. Single symbols can also be aimed at random at the LL positions
+  of flits with a message (in beat 0, or in the window once its header word is at the pins) and at the
+  LL bit of payload flits without one, and slow flits with 3 to t errors in both codewords can be
+  followed by runs of fast ones with 1 or 2. The lanes can slip by a few cycles, which loses the flit
   boundary, or by one whole flit slot from a chosen transmit cycle. A whole-slot slip takes every lane at
   the same transmit cycle, so the receiver keeps its boundary and reads one slot twice: the flit before
   the slip twice whole when the slip falls between two flits, and otherwise the flit it falls in first
@@ -287,27 +290,50 @@ Top-level tests
      - ``o_link_up`` of A falls in each of the eight cycles of the slot at A's pins at least once, bulk
        exactly once and in order (no stale words delivered), the lane model's format checks on every
        flit, one verdict per LL copy, no fresh message from a flit that arrived whole aborted, no
-       link-down
+       link-down. The cycle in which ``o_link_up`` falls is how the abort shows at the ports. A cycle
+       that the 24 planned rounds miss gets up to 16 extra rounds, aimed with the shift from write
+       offset to slot cycle seen most often, and the test prints how many of the eight cycles the
+       planned rounds hit
    * - ``ll_control_slots``, ``ll_control_slots_x8``
      - Y3: eight FEC switches at x16 and at x8 under saturated bulk traffic with LL in 40% of the cycles
      - every LL message within 14 cycles; the messages accepted within two slots of a control flit and
        those in the flit just ahead of a control flit are counted and their worst latency printed, and
        neither group may be empty
    * - ``ll_held_down_x8``
-     - Y4: x8, FEC off, saturated bulk traffic. Single LL messages from A find the cycles of the slot
-       whose messages the window takes, then ``CTRL.RETRAIN`` of A is swept over ten write offsets to find
-       the one at which the window has taken the message (``o_ll_ready`` high by the cycle in which
-       ``o_link_up`` falls) and the message is placed again after the retrain. That abort is repeated with
-       every lane reading zero, so that the retrain fails into a link-down
-     - such an offset exists, the link-down comes no earlier than 16,384 cycles after ``o_link_up`` fell,
-       ``CNT_LL_FLUSH`` of A moves by one and of B by none, the message is never placed, and after
-       link-up the fresh message with the same number, like every other message, is delivered exactly
-       once
+     - Y4: x8, FEC off, saturated bulk traffic. Single LL messages from A find the cycle of the slot
+       whose messages the window takes. A probe of the packer's held flag (``o_held`` of
+       ``kd_pack_assembly``, read by hierarchical path in builds without ``KD_NETSIM``) gives the cycle
+       of the take. ``CTRL.RETRAIN`` of A is then written at offsets of 0, -1, 1 and so on to 12 cycles
+       from that cycle, twice over, until the flag is still high 16 cycles after ``o_link_up`` fell, so
+       that the abort has stopped the message in the packer. Every lane then reads zero, and that
+       retrain fails into a link-down
+     - an abort holds the message, the flag is still high when the lanes go off and low after the
+       link-down, the link-down comes no earlier than 16,384 cycles after ``o_link_up`` fell,
+       ``CNT_LL_FLUSH`` of A moves by one and of B by none, the held message is never placed, and after
+       link-up the fresh message with the same number gets exactly one verdict, a commit, and like
+       every other message is delivered exactly once. A build without the probe fails the test
    * - ``x8_window_goodput``
      - X5: stream alone from A, 1,024-byte packets on four channels, 16 parity, no errors; x8 with no LL,
        with LL from A in 5% and in every cycle, then x16 with no LL
      - a measurement, as the specification gives no target: the goodput of each window and the data words
        per flit against the cost stated in ``interface.rst`` are printed; scoreboards clean, no replays
+   * - ``ll_fc_stress``, ``ll_fc_stress_x8``
+     - the final copy queue of ``kd_ll_join`` at x16 and at x8: saturated AXI and stream traffic both
+       ways, 16 parity, four FEC switches between 16 and 8 parity under traffic. In the first half LL
+       comes from both sides in 50% (x16) or 70% (x8) of the cycles. The lane model aims one symbol at the LL positions of a quarter of the flits
+       with a message (a message byte, the tag, the LL bit or a reserved descriptor bit, and at x8 the
+       same in the window or its header length), sets the LL bit and a valid length in 20% of the
+       payload flits without a message, and sends a slow flit (3 to t errors in both codewords) in 20%
+       of the slots without errors, each followed by 2 to 6 fast flits (1 or 2 errors in each
+       codeword). The second half has LL in every cycle, aimed faults in half the flits with a message
+       and slow flits at 40%. Every error is correctable
+     - the peak occupancy of the final copy queue of each joiner, per half, is printed from a probe of ``o_count``
+       of ``u_fc_fifo`` (builds without ``KD_NETSIM``; a build without it fails), and its queue
+       assertions hold. Every speculative copy at the pins gets exactly one verdict, every commit comes
+       from a flit that passed with no correction in the copy's bytes, every message whose flit passed
+       is delivered exactly once, ``CNT_CORRECTED`` equals the symbols the lane model corrupted, no
+       replay, retrain or link-down, and final copies, hidden and spurious messages and slow-path
+       verdicts all occur in each direction (at x8 also final copies and hidden messages of the window)
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the
@@ -768,7 +794,8 @@ What a netlist run leaves out
   ``KD_NETSIM``, so the netlist run does not check that ``CNT_CORRECTED`` and ``CNT_LANE_ERR[4]`` saturate at
   all ones. Every other step of ``regs_apb`` runs.
 - ``tb_top`` reaches into ``u_link_tx``, ``u_link_rx``, ``u_rs_dec`` and wires of ``kd_adapter`` by name for
-  its credit loop probes, drain and hold checks and part of its cover points. Those references sit under
+  its credit loop probes, drain and hold checks, the LL probes of ``ll_held_down_x8`` and
+  ``ll_fc_stress`` and part of its cover points. Those references sit under
   ``ifndef KD_NETSIM`` and are left out of every netlist build (``implementation.rst``). ``e2e_basic``,
   ``fec16_storm.req``, ``mode_walk.req`` and ``ll_cut`` are the top-level tests that have run on the netlist
   of the whole design. ``make netsim UNIT=kd_tx_fec TEST=e2e_basic`` puts the ``kd_tx_fec`` netlist into

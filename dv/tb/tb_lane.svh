@@ -1,6 +1,20 @@
 typedef class kd_ll_sb;
 typedef class kd_ll_msg;
 
+// Kinds of random LL faults
+typedef enum int {
+  LF_BYTE,      // a message byte in beat 0
+  LF_TAG,       // the beat 0 tag
+  LF_LLBIT,     // the LL bit of a flit with a message, which hides it
+  LF_DESC,      // reserved descriptor bits of beat 0, which hide the message
+  LF_SPURIOUS,  // the LL bit of a payload flit without a message
+  LF_WIN_BYTE,  // a message byte of the window
+  LF_WIN_TAG,   // the window tag
+  LF_WIN_HDR,   // the length of the window header, which hides the message
+  LF_WIN_DESC,  // reserved descriptor bits of the window, which hide the message
+  LF_KINDS
+} kd_ll_fault_e;
+
 // One flit as it left the transmitter and as it reached the receiver
 class kd_flit_rec;
   int dir;
@@ -249,6 +263,25 @@ class kd_lane_model;
   longint unsigned trace_from;
   longint unsigned trace_to;
   kd_target targets[$];
+
+  // LL FAULTS AT RANDOM
+  // One symbol aimed at an LL position of a flit drawn at random: ll_fault_permille of the flits with
+  // a message in beat 0, spurious_permille of the payload flits without one (the LL bit is set), and
+  // win_fault_permille of the x8 flits whose window holds a message, picked when word 32 passes.
+  int ll_fault_permille;
+  int spurious_permille;
+  int win_fault_permille;
+  int unsigned n_ll_faults[LF_KINDS];
+  int plan_cw[2];  // symbols planned in each codeword of the current flit
+  bit [31:0] cur_desc;  // word 1 of the current flit as sent
+
+  // SLOW FLITS AHEAD OF FAST ONES
+  // A flit with 3 to t errors in both codewords, drawn at sym_permille, is followed by 2 to 6 flits
+  // with 1 or 2 errors in each codeword
+  bit slow_fast;
+  int fast_left;
+  int unsigned n_slow_flits;
+  int unsigned n_fast_flits;
 
   // MODE TRACKING
   int pred_fec;
@@ -504,6 +537,8 @@ class kd_lane_model;
       start_flit(now, d);
     end
 
+    if (in_flit && cyc == 4 && err_en && cur.mode_sure && cur.width == 1 && win_fault_permille > 0)
+      plan_win_fault(d);
     if (in_flit) begin
       cur.clean_cyc[cyc] = d;
       foreach (plan[cyc][k]) d[plan[cyc][k].lane][8*plan[cyc][k].j+:8] ^= plan[cyc][k].val;
@@ -612,6 +647,7 @@ class kd_lane_model;
     last_fs = now;
     last_len = mode_sure ? (pred_width ? 8 : 4) : 4;
     for (int c = 0; c < 8; c++) plan[c] = {};
+    plan_cw = '{0, 0};
 
     // sequence tracking on the raw header
     hdr = d[0];
@@ -675,6 +711,7 @@ class kd_lane_model;
       end
     end
 
+    cur_desc = d[1];
     if (err_en && mode_sure) plan_errors(hdr, is_new);
   endfunction
 
@@ -746,7 +783,87 @@ class kd_lane_model;
         guard++;
       end while (used[p] && guard < 1000);
       used[p] = 1;
+      plan_cw[cw]++;
       add_hit(p, rng.nonzero_byte());
+    end
+  endfunction
+
+  // One aimed symbol at flit byte p
+  function void aim_symbol(int p, byte unsigned val, ref bit used[256]);
+    used[p] = 1;
+    plan_cw[p%2]++;
+    add_hit(p, val);
+  endfunction
+
+  // A random LL fault in beat 0, or a spurious LL bit in a payload flit without a message. Word 1 of
+  // such a flit rarely passes as a descriptor, so the length byte is changed to a valid length too,
+  // which makes the receiver's copy certain.
+  function void plan_ll_fault(bit [31:0] hdr, ref bit used[256]);
+    kd_ll_fault_e kind;
+    byte unsigned length;
+    if (hdr[2] && hdr[1:0] != 2'(FT_CONTROL) && ll_fault_permille > 0 &&
+        rng.chance(ll_fault_permille, 1000)) begin
+      kind = kd_ll_fault_e'(rng.below(4));
+      case (kind)
+        LF_BYTE: aim_symbol(8 + rng.below(56), rng.nonzero_byte(), used);
+        LF_TAG: aim_symbol(4, rng.nonzero_byte(), used);
+        LF_LLBIT: aim_symbol(0, 8'h04, used);
+        default: aim_symbol(5, 8'h40 << rng.below(2), used);
+      endcase
+      n_ll_faults[kind]++;
+    end else if (!hdr[2] && is_payload_type(int'(hdr[1:0])) && spurious_permille > 0 &&
+                 rng.chance(spurious_permille, 1000)) begin
+      aim_symbol(0, 8'h04, used);
+      length = byte'(rng.range(1, 56));
+      if (cur_desc[15:8] != length) aim_symbol(5, cur_desc[15:8] ^ length, used);
+      n_ll_faults[LF_SPURIOUS]++;
+    end
+  endfunction
+
+  // A random fault in the window, once its header word is at the pins. It is left out where the
+  // codeword of its byte has no symbol to spare.
+  function void plan_win_fault(bit [17:0][31:0] d);
+    bit [31:0] hdr;
+    kd_ll_fault_e kind;
+    int p;
+    bit unused[256];
+    hdr = cur.clean_cyc[0][0];
+    if (!(int'(hdr[1:0]) == FT_IDLE || int'(hdr[1:0]) == FT_CONTROL || int'(hdr[1:0]) == FT_SPLIT))
+      return;
+    if (d[0] != {16'h0, 8'(15), 4'h0, 4'(SK_LL_WIN)}) return;
+    if (!rng.chance(win_fault_permille, 1000)) return;
+    kind = kd_ll_fault_e'(int'(LF_WIN_BYTE) + int'(rng.below(4)));
+    case (kind)
+      LF_WIN_BYTE: p = 136 + rng.below(56);
+      LF_WIN_TAG: p = 132;
+      LF_WIN_HDR: p = 129;
+      default: p = 133;
+    endcase
+    if (plan_cw[p%2] >= fec_t(cur.fec)) return;
+    case (kind)
+      LF_WIN_DESC: aim_symbol(p, 8'h40 << rng.below(2), unused);
+      default: aim_symbol(p, rng.nonzero_byte(), unused);
+    endcase
+    n_ll_faults[kind]++;
+  endfunction
+
+  // A slow flit drawn at sym_permille, then a run of fast ones; aimed symbols count against t
+  function void plan_slow_fast(int tt, ref bit used[256]);
+    int n;
+    if (fast_left > 0) begin
+      fast_left--;
+      n_fast_flits++;
+      for (int cw = 0; cw < 2; cw++) begin
+        n = rng.range(1, 2) - plan_cw[cw];
+        if (n > 0) add_symbols(cw, n, used);
+      end
+    end else if (sym_permille > 0 && rng.chance(sym_permille, 1000)) begin
+      fast_left = rng.range(2, 6);
+      n_slow_flits++;
+      for (int cw = 0; cw < 2; cw++) begin
+        n = rng.range(3, tt) - plan_cw[cw];
+        if (n > 0) add_symbols(cw, n, used);
+      end
     end
   endfunction
 
@@ -820,8 +937,12 @@ class kd_lane_model;
       end
     end
 
+    if (ll_fault_permille > 0 || spurious_permille > 0) plan_ll_fault(hdr, used);
+
     // random symbol errors
-    if (sym_permille > 0 && rng.chance(sym_permille, 1000)) begin
+    if (slow_fast) begin
+      if (tt > 2) plan_slow_fast(tt, used);
+    end else if (sym_permille > 0 && rng.chance(sym_permille, 1000)) begin
       for (int cw = 0; cw < 2; cw++) begin
         n = rng.range(sym_min, sym_max);
         if (sym_cap_t && tt > 0 && n > tt) n = tt;

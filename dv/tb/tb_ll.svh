@@ -24,6 +24,8 @@ class kd_ll_msg;
   int delivered;  // commits and final copies seen
   int pos;  // LL position it was placed in: 0 for beat 0, 2 for the window
   int lat = -1;  // cut-through latency of its first copy, channel delay excluded
+  int verdicts;  // verdicts for copies that carry it
+  bit committed;
 
   function new();
     uid = next_uid++;
@@ -109,6 +111,11 @@ class kd_ll_sb;
   int unsigned n_twice_delivered;
   int unsigned n_num_bad;
   int unsigned n_replayed_committed;  // messages committed from replayed payload flits
+  int unsigned n_commit_clean;  // commits from flits read with no error at all
+  int unsigned n_commit_corr_other;  // commits from flits corrected outside the copy's bytes
+  int unsigned n_commit_bad;  // commits the model does not allow
+  int unsigned n_final_win;  // final copies of window messages
+  int unsigned n_hidden_win;  // window messages only the corrected flit shows
   bit keep_placed;  // keep every placed message for the exactly-once check
   kd_ll_msg placed_q[$];
 
@@ -349,6 +356,7 @@ class kd_ll_sb;
       n_repeats++;
     end else if (r.correctable) begin
       n_hidden++;
+      if (e.pos == 2) n_hidden_win++;
       exp_hidden.push_back(e);
       // A lane repaired meanwhile can let the receiver read beat 0 clean, so the message may come
       // as a speculative copy instead
@@ -652,6 +660,7 @@ class kd_ll_sb;
                    ));
         else begin
           n_committed++;
+          if (e.pos == 2) n_final_win++;
           deliver(e, "a final copy");
         end
         n_final++;
@@ -774,8 +783,15 @@ class kd_ll_sb;
                ));
     end
 
+    if (e.msg != null) e.msg.verdicts++;
+    if (o.commit) begin
+      if (e.outcome != LLV_COMMIT || !e.rec.correctable || e.rec.cut) n_commit_bad++;
+      else if (e.rec.sym_errors > 0) n_commit_corr_other++;
+      else n_commit_clean++;
+    end
     if (o.commit && e.msg != null) begin
       n_committed++;
+      e.msg.committed = 1;
       if (e.rec.replay) n_replayed_committed++;
       e.msg.claimed = 1;
       deliver(e, "a commit");
@@ -950,6 +966,7 @@ class kd_ll_monitor;
   longint unsigned key_t[16];
   bit relaxed;
   int unsigned n_key_checked;
+  int unsigned n_spec_seen;  // speculative copies at the pins
   bit up_prev;
 
   function new(string name, virtual kd_tb_if vif);
@@ -1048,6 +1065,7 @@ class kd_ll_monitor;
         open.len = int'(vif.llo_len);
         open.index = int'(vif.llo_index);
         key_copy(open.index, open.is_final);
+        if (!open.is_final) n_spec_seen++;
         for (int k = 0; k < 32; k++) open.data[k] = d[8*k+:8];
       end else begin
         if (open == null) tb_error($sformatf("%s: LL output beat 1 without beat 0", name));

@@ -4,6 +4,38 @@ class kd_tests;
   kd_rng rng;
   static int probe_phase;  // window of the credit loop and slot space probes in tb_top
 
+  // LL PROBES
+  // Filled from tb_top in builds that keep the internal names (not KD_NETSIM)
+  static bit ll_probe_on;
+  static int fc_peak[2];  // final copy queue of the LL joiner
+  static longint unsigned fc_peak_at[2];
+  static longint unsigned fc_hist[2][17];
+  static bit held_now[2];  // a window message is held in the packer
+  static longint unsigned held_rise_at[2];
+  static int unsigned held_rises[2];
+
+  static function void probe_ll(int s, int fc_count, bit held);
+    ll_probe_on = 1;
+    if (fc_count > fc_peak[s]) begin
+      fc_peak[s] = fc_count;
+      fc_peak_at[s] = tb_cycle;
+    end
+    fc_hist[s][(fc_count > 16) ? 16 : fc_count]++;
+    if (held && !held_now[s]) begin
+      held_rise_at[s] = tb_cycle;
+      held_rises[s]++;
+    end
+    held_now[s] = held;
+  endfunction
+
+  static function void fc_clear();
+    for (int s = 0; s < 2; s++) begin
+      fc_peak[s] = 0;
+      fc_peak_at[s] = 0;
+      for (int k = 0; k < 17; k++) fc_hist[s][k] = 0;
+    end
+  endfunction
+
   function new(kd_env env);
     this.env = env;
     rng = new(64'(env.seed) ^ 64'hC0FFEE);

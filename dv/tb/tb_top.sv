@@ -157,6 +157,19 @@ module tb_top;
 `ifndef KD_NETSIM
   `include "tb_credit_loop.svh"
   `include "tb_drain_check.svh"
+
+  // Occupancy of the final copy queue in the LL joiner and the held window message of the packer,
+  // read at the falling edge so that both carry the cycle number the test loop sees
+  for (genvar s = 0; s < 2; s++) begin : g_ll_probe
+    always @(negedge clk) begin
+      if (side_if[s].rst_n)
+        kd_tb_pkg::kd_tests::probe_ll(
+            s,
+            int'(g_side[s].u_adapter.u_link_rx.u_join.u_fc_fifo.o_count),
+            g_side[s].u_adapter.u_link_tx.u_packer.u_assembly.o_held
+        );
+    end
+  end
 `endif
 
   // RESET
