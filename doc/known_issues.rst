@@ -40,7 +40,7 @@ Failing tests and missed targets
      - The test asks for at least one spurious LL copy in each direction, made by an LL bit set in a
        payload flit without a message in beat 0. With LL in 70% of the cycles at x8 nearly every payload
        flit carries a message there, so the lane model found 0 or 1 such flit per direction, and the
-       check failed on seeds 1 and 2. It is a limit of the testbench, not of the design. Every other check
+       check failed on seeds 1 to 5. It is a limit of the testbench, not of the design. Every other check
        of the test passed on those seeds. A lower LL rate at x8 in the first half of the test (about 25%,
        which leaves a third of the flits without a beat 0 message) would give such flits. That change was
        not run.
@@ -122,7 +122,7 @@ Features not yet built
        dropped at a link-down. At the ports a held message differs from one still in the holding register
        only by ``o_ll_ready`` being high in the cycle in which ``o_link_up`` falls. ``ll_held_down_x8``
        therefore reads the held flag of ``kd_pack_assembly`` by hierarchical path and tries write offsets
-       around the window take until an abort holds the message. On seeds 1 to 3 the fourth try (2 cycles
+       around the window take until an abort holds the message. On seeds 1 to 5 the fourth try (2 cycles
        before the take) held it. A netlist build (``KD_NETSIM``) has no such path, so the test fails there
        rather than run blind. ``align_slip_x8_fec8`` hit ``c_held_taken_again`` once on each of seeds 1, 2,
        7 and 10.
@@ -193,7 +193,8 @@ Weaknesses found by reasoning or probes
        verdict and can start later than the 4 cycles it assumes, and runs across a mode switch.
        ``ll_fc_stress_x8`` reads the occupancy by hierarchical path under LL in both positions, aimed
        faults that give final copies and hidden messages, slow flits ahead of fast ones and FEC switches,
-       and found a peak of 5 entries on seeds 1 and 2; ``ll_fc_stress`` found 2 at x16. Neither run
+       and found a peak of 5 or 6 entries on seeds 1 to 5 (6 on seeds 3 and 4); ``ll_fc_stress`` found 2
+       at x16. Neither run
        reached the derived 7, so the margin of the last entry is not shown by a test. ``a_fc_no_overflow`` checks the queue in every simulation, and
        ``a_final_within_four`` of ``kd_ll_port`` the start rule the bound rests on.
    * - Final copy and slot reuse

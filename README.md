@@ -115,7 +115,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | LL messages in flits read twice whole (16 whole-slot slips, payload and idle) not delivered exactly once | 0 of 8,974 | 0 | `make test TEST=ll_slot_slip` |
 | fresh LL messages in replayed flits aborted as repeats | 0 (287 committed) | 0 | `make test TEST=ll_in_replayed_flit` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| peak occupancy of the final copy queue of the LL joiner under LL stress with aimed faults and FEC switches, x8 and x16 | 5 and 2 of 8 entries (seeds 1 and 2) | none stated (7 derived in `architecture.rst`) | `make test TEST=ll_fc_stress_x8` and `TEST=ll_fc_stress` |
+| peak occupancy of the final copy queue of the LL joiner under LL stress with aimed faults and FEC switches, x8 and x16 | 6 and 2 of 8 entries (seeds 1 to 5; x8 fails its own spurious-copy check, `known_issues.rst`) | none stated (7 derived in `architecture.rst`) | `make test TEST=ll_fc_stress_x8` and `TEST=ll_fc_stress` |
 | RTL line and branch coverage over the passing tests | 99.4% (4,303 of 4,327) and 98.3% (15,360 of 15,633), commit b188e6e | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
 | mutants killed, proved equivalent, waived, open (30 rows) | 23, 6, 1, 0 (commit b188e6e) | all killed or proved, at most 2 waived | `make mutants` |
