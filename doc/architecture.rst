@@ -489,14 +489,33 @@ class of weight 1 beside a class of weight 4 then ran its debt to the floor, and
 0.295 of the words for it against 0.200.
 
 A ready class waits for at most one turn of each other competing class. A fill turn takes the place of
-its class's turn in that round, because the turn resumes at the fill holder. This fails for a class that
-the fill turn passed over while it had nothing queued, which can wait for a second turn of the old holder
-(``known_issues.rst``). A turn of weight w spans at most ceil(64 w / 36) + 2 slots, because a flit with
-messages of 256 bytes or more gives its holder at least 36 words and the charges reach the turn decision
-up to two flits late. Two slots more cover the planning ahead. ``link_tx_wrr_bound`` measures the wait of
-every ready class and checks this bound. A turn is a whole flit at least, so a light class beside heavy
-ones waits for their whole turns, and shorter messages let the fills of other classes stretch a turn
-further.
+its class's turn in that round, because the turn resumes at the fill holder. A holder that waits for credit
+breaks this once: a class that filled beside it, or that the fill turn passed over while it had nothing
+queued, can wait for the rest of the holder's turn and then for its next turn, which comes before the
+class in the order of the turn. The bound of ``interface.rst`` carries one more turn term for such a holder
+instead. A mask of the classes that took a fill quantum in the round would let the next turn skip them and
+remove the second term for a class that the fill turn passed over, but not for one that filled before the
+holder resumed, so it is not built. With such a mask in place, ``make test TEST=link_tx_wrr_stall_all``
+still measured 41 slots for class 5 on seeds 1 and 2, the same as without it.
+
+A turn of weight w spans at most ceil(64 w / B) + 2 slots, because every flit of the turn gives the holder
+at least B words and the charges reach the turn decision up to two flits late. B follows from the flit
+format (``interface.rst``). Two slots more cover the planning ahead. A turn is a whole flit at least, so a
+light class beside heavy ones waits for their whole turns, and shorter messages let the fills of other
+classes stretch a turn further.
+
+Each planning variant checks the bound with ``a_service_bound``, in assertion logic only. It counts the
+flits whose first bulk beat places a segment while a class has words queued and credit and no placement,
+and takes B from the row with LL messages in beat 0 and, at x8, in the window, for the width and mode it
+reads from the beat geometry of its passes. Idle, control and replayed flits are not counted, so the
+check is looser than the bound in slots. A placement of the class in either variant restarts the count,
+because both variants start each pass from the state of the plan taken, and so do a write of ``WRR`` and
+a change of width or mode. S sums the classes that competed during the wait, with the weight that a
+deficit left from before a write of ``WRR`` needs where that is larger, and adds the term of a holder that
+waited for credit in its turn. A wait in which a class places a whole message in one segment is not
+checked. ``link_tx_wrr_bound``, ``link_tx_wrr_bound_x8``, ``link_tx_wrr_bound_stall`` and
+``link_tx_wrr_stall_all`` measure the waits in slots at the packer's output and check them against the
+bound of their format.
 
 The decision of a slot takes ``i_abort`` a cycle late, and its beat selects come from the slot state, so
 ``i_tx_en`` reaches the take enable of the class queues through one gate. This is safe because ``kd_train`` lowers

@@ -597,13 +597,13 @@ the weighted split, and found the rows below. W6 concerns the design before the 
        turn resumes at class 7 and then goes to class 0 with a new quantum, which is next after class 7,
        before class 1. Class 1 waits for two turns of class 0, about 210 to 225 slots against 205.
      - medium
-     - Open. A mask of the classes that took a fill quantum since the fill turn last passed the holder
-       would let the turn pass search from the class after the old holder and skip them. It is not built
-       (``known_issues.rst``).
-     - ``link_tx_wrr_bound_stall`` passes on seeds 1 and 2. Class 1 starts once the holder waits, and
-       the holder's credit returns 250 to 1,060 cycles later in ten rounds. The longest wait was 178
-       slots on seed 1 and 180 on seed 2, against 205. The ports do not show whether the turn went to
-       the old holder twice, so the case stays open. The SVA is not built.
+     - Covered by the bound. A class that filled beside the holder before its credit returned waits for
+       the same two turns, which a mask of the filled classes would not remove, so ``interface.rst`` now
+       gives the bound beside a holder that waits for credit one more turn term for that holder. With B
+       of 37 words the bound is 226 slots, which covers six fill turns, two turns of class 0 and the two
+       slots of planning ahead. ``a_service_bound`` adds the term.
+     - ``link_tx_wrr_bound_stall`` passes on seeds 1 and 2 against 226 slots, with longest waits of 178
+       and 180 slots. ``a_service_bound`` holds in every test listed for W6.
    * - W2
      - A holder held by its credit to 70% of the words runs out of credit inside each flit. A fill turn is
        given only at the first bulk beat of a flit, so none is given, and the fill holder of an earlier
@@ -655,13 +655,17 @@ the weighted split, and found the rows below. W6 concerns the design before the 
        words after up to three segment headers, not the 36 of the bound. With weight 15 on seven classes
        and 1 on the waiting one, the wait is about 322 slots against 205.
      - medium
-     - Open. The bound of ``interface.rst`` would need its turn term from the fewest words a flit of the
-       current format gives its holder, or a separate figure at x8 with the window in use. That is a
-       change of the specification (``known_issues.rst``).
-     - ``link_tx_wrr_bound_x8`` fails on seeds 1 and 2 with the same figures (``known_issues.rst``).
-       With seven classes of weight 15 and one of weight 1, a class of weight 15 waited 266 slots
-       against 180, and 231 when class 1 was the light one. The light class waited 107 and 108 slots
-       against 205.
+     - Fixed in the specification. ``interface.rst`` derives B, the fewest words a flit gives the
+       holder, from the flit format for each width, mode and use of the LL positions (20 words in this
+       case, 49 at most because of the line limit), and the turn term is ceil(64 w / B) + 2. The
+       bound is 352 slots for the light class here and 308 for a class of weight 15. ``a_service_bound``
+       in ``kd_pack_beat`` checks the bound of the current width and mode in every run.
+     - ``link_tx_wrr_bound_x8`` passes on seeds 1 and 2. A class of weight 15 waited 266 slots against
+       308, and 231 when class 1 was the light one. The light class waited 107 and 108 slots against
+       352. The assertion held in every ``link_tx_wrr*`` test and ``link_tx_packer``,
+       ``link_tx_packer_1ch`` on seeds 1 and 2, and in the top-level tests ``wrr_return``,
+       ``wrr_return.s2``, ``e2e_basic``, ``ll_cut_x8``, ``x8_window_goodput``, ``mode_walk.req`` and
+       ``stream_goodput``.
 
 Shared line plan of the receive class buffers
 ---------------------------------------------

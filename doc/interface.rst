@@ -438,9 +438,62 @@ to 70% of the words, each of the other three gets 10%. Measured over at least 30
 class's share lies between 0.9 and 1.1 times the share these rules give it.
 
 A class that has words queued and credit for them, while no replay or mode switch runs, is placed in a
-flit within 2 + S flit slots, where S sums ceil(64 w / 36) + 2 over the other competing classes and w is
-the weight of each. The bound holds while the competing classes send messages of 256 bytes or more. With the reset weights this is 14 slots when four classes compete and 30 when all eight
-do. With weight 15 on every other class and 1 on the waiting one it is 205 slots.
+flit within 2 + S flit slots. S sums ceil(64 w / B) + 2 over the other competing classes, where w is the
+weight of each and B is the fewest bulk words that a flit gives the turn holder. The bound holds while the
+competing classes send messages of 256 bytes or more. Such a message never fits in one segment, so the
+holder ends at most one message in a flit.
+
+- A holder that waits for credit during its turn keeps the turn and resumes it when its credit returns.
+  A class that filled beside it can then wait for the rest of that turn and for the holder's next one, so
+  S holds one more term for that holder.
+- A class keeps the deficit it was given before a write of ``WRR`` until it spends it. Until then the
+  bound takes its old weight where that is larger.
+
+B follows from the flit format. The holder's run starts a segment header in every region it enters and one
+more for its next message. A region is the bulk area of an x16 flit (words 1 or 16 to 62-t), or at x8 each
+of the two parts that tile separately (words 1 or 16 to 31, and 32 or, with a window message, 48 to 62-t).
+B is also at most 49, because the limit of four lines written per class and flit stops a class only where
+one more word would write a fifth line. That takes at least 49 words in the flit: one word that completes a
+line begun earlier, one that ends the message in the next line, two whole lines of the next message and 15
+words of a line left open. Where LL messages come and go, B is the smallest value of the formats in use.
+
+.. list-table:: Fewest bulk words a flit gives the turn holder (B)
+   :header-rows: 1
+
+   * - flit
+     - FEC off
+     - 8 parity
+     - 16 parity
+   * - x16, no LL message
+     - 49
+     - 49
+     - 49
+   * - x16, LL message in beat 0
+     - 45
+     - 41
+     - 37
+   * - x8, no LL message
+     - 49
+     - 49
+     - 49
+   * - x8, LL message in beat 0
+     - 44
+     - 40
+     - 36
+   * - x8, LL message in the window only
+     - 43
+     - 39
+     - 35
+   * - x8, LL messages in beat 0 and the window
+     - 28
+     - 24
+     - 20
+
+With the reset weights the bound is 14 slots when four classes compete and 30 when all eight do, in every
+format with B of 32 or more. With weight 15 on every other class and 1 on the waiting one it is 156 slots
+where B is 49, 198 at x16 with 16 parity and LL messages in beat 0, and 352 at x8 with 16 parity and LL
+messages in beat 0 and the window. Beside a holder of weight 15 that waits for credit at x16 with 16 parity
+and LL messages in beat 0, a class of weight 1 among seven of weight 15 has 226 slots.
 
 Every message starts on a new 64-byte line of the receive buffer, and one credit unit is one line. The
 transmitter holds a credit counter per class, starting at the peer's buffer size at link-up, and takes

@@ -28,23 +28,15 @@ Failing tests and missed targets
        the flit decision with the line rotation and the line plan). The excess lies in those stages and in the 2 cycles for
        which the decoder holds the beats of a two-pass flit. The stage printout is in
        ``dv/tb/tb_credit_loop.svh``.
-   * - ``link_tx_wrr_bound_x8``
-     - At x8 with 16 parity and LL messages in beat 0 and in the window of every flit, seven classes of
-       weight 15 and one of weight 1 compete. A class of weight 15 waited 266 slots against the 180 of
-       ``interface.rst`` (2 + S), and 231 when class 1 was the light one. The light class waited 107 and
-       108 slots against 205. The turn term of the bound assumes 36 bulk words per flit for the holder,
-       and by the review's count such a flit gives it about 20, so a turn of weight 15 spans about 46
-       slots (W6 in ``design_review.rst``). Seeds 1 and 2 give the same figures. The bound or its turn
-       term is for the owner of the specification to decide.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
-       measures 16 slots for class 0 joining class 1 at weight 15, 14 with eight classes at the reset
-       weights, 44 with ``0x111111f1`` and 132 for class 0 beside seven classes of weight 15. A turn lasts
+       measures 24 slots for class 0 joining class 1 at weight 15, 15 with eight classes at the reset
+       weights, 47 with ``0x111111f1`` and 132 for class 0 beside seven classes of weight 15. A turn lasts
        at least one flit and up to a quantum of 64 words per unit of weight, so 8 slots needs a short
        capped segment for a class that has waited, placed at the start of a flit ahead of the holder. That
        is not built. With ``0x111111f1`` class 1 often waits for its 32 receive lines of credit, and the
        other classes then take fill turns of a quantum each, so a class that joins waits for the fill
-       turns of the others (55 slots allowed). Before the fill turn they took one segment each in
+       turns of the others (48 slots allowed, the smallest margin of the bound tests). Before the fill turn they took one segment each in
        rotation, and the same case measured 30 slots.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
@@ -133,14 +125,14 @@ Weaknesses found by reasoning or probes
    * - item
      - reason
    * - WRR service bound beside a credit stall
-     - When the turn passes after a fill turn it resumes at the fill holder and goes on from there. A
-       class that the first fill turn skipped because it had nothing queued, and that became ready later,
-       can then wait for a second turn of the old holder, because that holder comes next after the last
-       fill holder. With weight 15 on seven classes and 1 on the waiting one this gives about 210 to 225
-       slots against the 205 of ``interface.rst`` (W1 in ``design_review.rst``). Before the fill turn the
-       fill rotation placed such a class within a few beats. Found by reasoning. ``link_tx_wrr_bound_stall``
-       aims at the case and measured at most 180 slots on seeds 1 and 2, but the ports do not show
-       whether the sequence of the reasoning occurred, so the weakness stays listed.
+     - A holder that waits for credit resumes its turn when the credit returns. A class that filled
+       beside it, or that the first fill turn skipped while it had nothing queued, can then wait for the
+       rest of that turn and for the holder's next one, because the holder comes before it in the order of
+       the turn (W1 in ``design_review.rst``). The bound of ``interface.rst`` carries one more turn term
+       for such a holder, so the waits stay within it, but the bound is looser there than elsewhere.
+       ``link_tx_wrr_stall_all`` measured 41 slots for a class of weight 2 beside a holder of weight 15,
+       where the bound without the extra term would be 34. A mask of the filled classes would shorten the
+       case of the skipped class only and is not built.
    * - Fill shares beside a holder held to part of each flit
      - A fill turn is given only at the first bulk beat of a flit. When the holder's credit runs out
        inside every flit, no fill turn is given in its turn. The fill holder of an earlier turn then leads

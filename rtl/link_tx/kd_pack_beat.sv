@@ -615,6 +615,151 @@ module kd_pack_beat
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         $signed(st.deficit[c]) <= $signed(DEFICIT_W'(15 << QUANTUM_SHIFT)));
   end
+
+  // SERVICE BOUND
+  // The bound of the interface specification, counted in flits whose first bulk beat places bulk, so
+  // idle, control and replayed flits are left out. B is taken with LL in beat 0 and the window. A
+  // placement in either variant restarts the count, since both variants start each pass from the plan
+  // taken. A wait in which some class places a whole message in one segment is not checked.
+  localparam int unsigned LINE_WORDS_FLOOR = 49;  // fewest words before a fifth line is written
+  localparam int unsigned BOUND_ENTRY_W = 8;
+  localparam int unsigned TABLE_W = 2 * 4 * 16 * BOUND_ENTRY_W;
+
+  function automatic int unsigned least_words(input bit x8, input int unsigned parity);
+    int unsigned bulk_end;
+    int unsigned area;
+    int unsigned words;
+    bulk_end = FLIT_WORDS - 2 - 4 * parity;
+    area = x8 ? bulk_end - 31 : bulk_end - 15;
+    words = area - (x8 ? 2 : 1) - 1;
+    return (words < LINE_WORDS_FLOOR) ? words : LINE_WORDS_FLOOR;
+  endfunction
+
+  // Turn slots by {x8, FEC mode, weight}, zero for weight 0
+  function automatic logic [TABLE_W-1:0] turn_table();
+    logic [TABLE_W-1:0] table_bits;
+    table_bits = '0;
+    for (int x8 = 0; x8 < 2; x8++) begin
+      for (int parity = 0; parity < 3; parity++) begin
+        for (int w = 1; w < 16; w++) begin
+          int unsigned covered;
+          int unsigned slots;
+          covered = 0;
+          slots = 2;
+          while (covered < 64 * w) begin
+            covered += least_words(x8 != 0, parity);
+            slots++;
+          end
+          table_bits[((x8*4+parity)*16+w)*BOUND_ENTRY_W+:BOUND_ENTRY_W] = BOUND_ENTRY_W'(slots);
+        end
+      end
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [TABLE_W-1:0] TURN_SLOTS = turn_table();
+
+  function automatic logic [9:0] turn_slots(input logic x8, input logic [1:0] parity, input logic [3:0] w);
+    return 10'(TURN_SLOTS[{x8, parity, w}*BOUND_ENTRY_W+:BOUND_ENTRY_W]);
+  endfunction
+
+  logic geo_x8_r;
+  logic [1:0] geo_parity_r;
+  logic geo_x8;
+  logic [1:0] geo_parity;
+  logic [31:0] weights_r;
+  logic [NC-1:0][MSG_WORDS_W-1:0] pos_r;
+  logic [NC-1:0][MSG_PTR_W-1:0] msg_r;
+  logic [NC-1:0][9:0] bound_wait_r;  // flits since the class became ready
+  logic [NC-1:0][NC-1:0][3:0] claim_r;  // largest weight of each competing class
+  logic [NC-1:0][3:0] stall_claim_r;  // largest weight of a holder waiting for credit
+  logic [NC-1:0] short_seen_r;
+  logic [NC-1:0][3:0] claim;
+  logic [NC-1:0] ready;
+  logic [NC-1:0] restart_wait;
+  logic [NC-1:0][9:0] bound_limit;
+  logic flit_counted;
+  logic whole_message;
+  logic turn_stalled_r;  // the holder has waited for credit in this turn
+  logic turn_stalled;
+
+  always_comb begin
+    geo_x8 = geo_x8_r;
+    geo_parity = geo_parity_r;
+    if (i_step) begin
+      geo_x8 = (3'(i_beat) + 3'(i_beats_left)) == 3'd1;
+      if (i_beats_left == 2'd0 && i_words != 5'd16)
+        geo_parity = (i_words == 5'd15) ? 2'd0 : ((i_words == 5'd11) ? 2'd1 : 2'd2);
+    end
+  end
+
+  assign flit_counted = i_step && i_first_bulk && have1;
+  assign turn_stalled = turn_stalled_r || fill_mode;
+
+  always_comb begin
+    whole_message = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      logic [DEFICIT_W-1:0] units;
+      if (one1[c] && eom1[c] && st.offer[c].som) whole_message = 1'b1;
+      units = ($signed(st.deficit[c]) > 0) ? (st.deficit[c] + DEFICIT_W'(63)) >> QUANTUM_SHIFT : '0;
+      claim[c] = weight(i_weights, 3'(c));
+      if (units > DEFICIT_W'(claim[c])) claim[c] = (units > DEFICIT_W'(15)) ? 4'd15 : 4'(units);
+      ready[c] = st.offer[c].queued && (st.offer[c].bound.words != 8'd0);
+      restart_wait[c] = !ready[c] || one1[c] || one2[c] || (st.pos[c] != pos_r[c]) || (st.msg[c] != msg_r[c]) ||
+          (i_weights != weights_r) || (geo_x8 != geo_x8_r) || (geo_parity != geo_parity_r);
+    end
+    for (int c = 0; c < NC; c++) begin
+      bound_limit[c] = 10'd2 + turn_slots(geo_x8_r, geo_parity_r, stall_claim_r[c]);
+      for (int i = 0; i < NC; i++) begin
+        if (i != c) bound_limit[c] = bound_limit[c] + turn_slots(geo_x8_r, geo_parity_r, claim_r[c][i]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      geo_x8_r <= 1'b0;
+      geo_parity_r <= '0;
+      weights_r <= '0;
+      turn_stalled_r <= 1'b0;
+      pos_r <= '0;
+      msg_r <= '0;
+      bound_wait_r <= '0;
+      claim_r <= '0;
+      stall_claim_r <= '0;
+      short_seen_r <= '0;
+    end else begin
+      geo_x8_r <= geo_x8;
+      geo_parity_r <= geo_parity;
+      weights_r <= i_weights;
+      if (turn_pass) turn_stalled_r <= 1'b0;
+      else if (fill_mode) turn_stalled_r <= 1'b1;
+      pos_r <= st.pos;
+      msg_r <= st.msg;
+      for (int c = 0; c < NC; c++) begin
+        if (restart_wait[c]) begin
+          bound_wait_r[c] <= '0;
+          claim_r[c] <= '0;
+          stall_claim_r[c] <= '0;
+          short_seen_r[c] <= 1'b0;
+        end else begin
+          if (flit_counted && bound_wait_r[c] != '1) bound_wait_r[c] <= bound_wait_r[c] + 10'd1;
+          for (int i = 0; i < NC; i++) begin
+            if (ready[i] && claim[i] > claim_r[c][i]) claim_r[c][i] <= claim[i];
+          end
+          if (turn_stalled && claim[st.turn] > stall_claim_r[c]) stall_claim_r[c] <= claim[st.turn];
+          if (whole_message) short_seen_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NC; c++) begin : g_service
+    a_service_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !short_seen_r[c] |-> bound_wait_r[c] <= bound_limit[c])
+    else $error("class %0d ready for %0d flits without a placement, bound %0d", c, bound_wait_r[c], bound_limit[c]);
+  end
 `endif
 
 endmodule

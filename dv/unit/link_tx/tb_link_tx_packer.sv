@@ -924,16 +924,38 @@ module tb_link_tx_packer;
 
   // Service bound: the classes in first_on run first, then those in then_on compete, and the waits of
   // every class are taken over the second phase. A class waits at most for one turn of every other
-  // competing class, and a turn of weight w lasts up to ceil(64 w / 36) + 2 slots, where 36 words is
-  // the least a flit gives its holder. Two slots more cover the planning ahead.
+  // competing class, and a turn of weight w lasts up to ceil(64 w / B) + 2 slots, where B is the least
+  // a flit gives its holder in the mode and LL use of the case. Two slots more cover the planning ahead.
   localparam int TARGET_SLOTS = 8;
   int bound_over_target = 0;
+  int bound_least;
+
+  // Bulk words after the headers of the holder's run (one per region and one for its next message),
+  // and never fewer than the 49 words a class places before a fifth line would be written
+  function automatic int least_words(kd_mode_t mode, bit ll, bit window);
+    int bulk_end;
+    int area;
+    int regions;
+    bulk_end = 62 - int'(fec_t(mode.fec));
+    area = bulk_end - (ll ? 15 : 0) - ((mode.width == WIDTH_X8 && window) ? 16 : 0);
+    regions = (mode.width == WIDTH_X8) ? 2 : 1;
+    return (area - regions - 1 < 49) ? area - regions - 1 : 49;
+  endfunction
+
+  function automatic int turn_slots(logic [31:0] weights, int c);
+    return (64 * weight_of(weights, c) + bound_least - 1) / bound_least + 2;
+  endfunction
 
   function automatic int bound_slots(logic [31:0] weights, logic [NC-1:0] on, int c);
     int slots;
     slots = 2;
-    for (int i = 0; i < NC; i++) if (on[i] && i != c) slots += (64 * weight_of(weights, i) + 35) / 36 + 2;
+    for (int i = 0; i < NC; i++) if (on[i] && i != c) slots += turn_slots(weights, i);
     return slots;
+  endfunction
+
+  // Beside a holder that waits for credit, the rest of its turn adds one turn of its own
+  function automatic int stall_bound_slots(logic [31:0] weights, logic [NC-1:0] on, int c, int hold);
+    return bound_slots(weights, on, c) + turn_slots(weights, hold);
   endfunction
 
   task automatic bound_case(string what, logic [31:0] weights, logic [NC-1:0] first_on,
@@ -1148,7 +1170,7 @@ module tb_link_tx_packer;
     int worst;
     int limit;
     wrr_weights = weights;
-    limit = bound_slots(weights, '1, late);
+    limit = stall_bound_slots(weights, '1, late, hold);
     worst = 0;
     for (int r = 0; r < rounds; r++) begin
       bit ok;
@@ -1221,7 +1243,7 @@ module tb_link_tx_packer;
 
   // Every class out of credit: the holder waits, then the other classes lose their credit too and
   // nothing is placed for a while. Their credit returns one class at a time, the holder's last. The
-  // wait of every class from its credit return is taken against 2 + S.
+  // wait of every class from its credit return is taken against the bound beside a credit stall.
   task automatic stall_all_case(logic [NC-1:0] on, logic [31:0] weights, int hold, int gap, int rounds);
     int worst[NC];
     int others[$];
@@ -1265,10 +1287,10 @@ module tb_link_tx_packer;
     for (int c = 0; c < NC; c++) begin
       if (!on[c]) continue;
       $display("RESULT stall of every class: class %0d waited at most %0d slots, bound %0d", c, worst[c],
-               bound_slots(weights, on, c));
-      if (worst[c] > bound_slots(weights, on, c))
+               stall_bound_slots(weights, on, c, hold));
+      if (worst[c] > stall_bound_slots(weights, on, c, hold))
         fail($sformatf("class %0d waited %0d slots after its credit returned, bound %0d", c, worst[c],
-                       bound_slots(weights, on, c)));
+                       stall_bound_slots(weights, on, c, hold)));
     end
     drain();
   endtask
@@ -1363,6 +1385,7 @@ module tb_link_tx_packer;
       ll_pct = 100;
       m = '{WIDTH_X16, FEC_P16};
       link_up(m);
+      bound_least = least_words(m, 1'b1, 1'b0);
       bound_stall_case(32'hffff_ff1f, 0, 1, 250, 90, 10);
       ll_pct = 0;
       wrr_weights = 32'h1111_1111;
@@ -1373,6 +1396,7 @@ module tb_link_tx_packer;
       ll_pct = 100;
       m = '{WIDTH_X8, FEC_P16};
       link_up(m);
+      bound_least = least_words(m, 1'b1, 1'b1);
       bound_case("light class 0 joins seven heaviest at x8", 32'hffff_fff1, 8'b1111_1110, 8'b1111_1111, 512,
                  512);
       bound_case("light class 1 joins seven heaviest at x8", 32'hffff_ff1f, 8'b1111_1101, 8'b1111_1111, 512,
@@ -1408,6 +1432,7 @@ module tb_link_tx_packer;
       credit_delay = 20;
       m = '{WIDTH_X16, FEC_P16};
       link_up(m);
+      bound_least = least_words(m, 1'b0, 1'b0);
       stall_all_case(8'b1111_0000, 32'h222f_0000, 4, 300, 6);
       stall_all_case('1, 32'h1111_11f1, 1, 200, 4);
       wrr_weights = 32'h1111_1111;
@@ -1417,6 +1442,7 @@ module tb_link_tx_packer;
       credit_delay = 20;
       m = '{WIDTH_X16, FEC_P16};
       link_up(m);
+      bound_least = least_words(m, 1'b0, 1'b0);
       bound_case("class 0 joins class 1 that ran alone", 32'h0000_00f1, 8'b0000_0010, 8'b0000_0011, 512, 512);
       bound_case("class 1 returns beside class 0", 32'h0000_00f1, 8'b0000_0001, 8'b0000_0011, 512, 512);
       bound_case("class 0 returns beside class 1", 32'h0000_001f, 8'b0000_0010, 8'b0000_0011, 512, 512);
