@@ -603,7 +603,7 @@ the weighted split, and found the rows below. W6 concerns the design before the 
        of 37 words the bound is 226 slots, which covers six fill turns, two turns of class 0 and the two
        slots of planning ahead. ``a_service_bound`` adds the term.
      - ``link_tx_wrr_bound_stall`` passes on seeds 1 and 2 against 226 slots, with longest waits of 178
-       and 180 slots. ``a_service_bound`` holds in every test listed for W6.
+       and 180 slots, and ``a_service_bound`` holds in it.
    * - W2
      - A holder held by its credit to 70% of the words runs out of credit inside each flit. A fill turn is
        given only at the first bulk beat of a flit, so none is given, and the fill holder of an earlier
@@ -662,10 +662,8 @@ the weighted split, and found the rows below. W6 concerns the design before the 
        in ``kd_pack_beat`` checks the bound of the current width and mode in every run.
      - ``link_tx_wrr_bound_x8`` passes on seeds 1 and 2. A class of weight 15 waited 266 slots against
        308, and 231 when class 1 was the light one. The light class waited 107 and 108 slots against
-       352. The assertion held in every ``link_tx_wrr*`` test and ``link_tx_packer``,
-       ``link_tx_packer_1ch`` on seeds 1 and 2, and in the top-level tests ``wrr_return``,
-       ``wrr_return.s2``, ``e2e_basic``, ``ll_cut_x8``, ``x8_window_goodput``, ``mode_walk.req`` and
-       ``stream_goodput``.
+       352. The assertion held in every ``link_tx_wrr*`` test and in ``link_tx_packer`` and
+       ``link_tx_packer_1ch`` on seeds 1 and 2. No top-level test has run with it yet.
 
 Shared line plan of the receive class buffers
 ---------------------------------------------
