@@ -663,7 +663,9 @@ the weighted split, and found the rows below. W6 concerns the design before the 
      - ``link_tx_wrr_bound_x8`` passes on seeds 1 and 2. A class of weight 15 waited 266 slots against
        308, and 231 when class 1 was the light one. The light class waited 107 and 108 slots against
        352. The assertion held in every ``link_tx_wrr*`` test and in ``link_tx_packer`` and
-       ``link_tx_packer_1ch`` on seeds 1 and 2. No top-level test has run with it yet.
+       ``link_tx_packer_1ch`` on seeds 1 and 2, and in ``wrr_return``, ``wrr_return.s2``,
+       ``e2e_basic``, ``ll_cut_x8``, ``x8_window_goodput``, ``mode_walk.req`` and ``stream_goodput``
+       (which still misses its goodput target).
 
 Shared line plan of the receive class buffers
 ---------------------------------------------

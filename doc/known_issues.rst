@@ -133,10 +133,6 @@ Weaknesses found by reasoning or probes
        ``link_tx_wrr_stall_all`` measured 41 slots for a class of weight 2 beside a holder of weight 15,
        where the bound without the extra term would be 34. A mask of the filled classes would shorten the
        case of the skipped class only and is not built.
-   * - ``a_service_bound`` at the top level
-     - The assertion of the WRR service bound in ``kd_pack_beat`` has run in the ``link_tx`` unit tests
-       only. No top-level test has run with it yet, so whether it holds beside AXI traffic, replays and
-       mode switches is not known.
    * - Fill shares beside a holder held to part of each flit
      - A fill turn is given only at the first bulk beat of a flit. When the holder's credit runs out
        inside every flit, no fill turn is given in its turn. The fill holder of an earlier turn then leads
