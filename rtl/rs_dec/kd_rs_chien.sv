@@ -120,42 +120,10 @@ module kd_rs_chien
     assign roots[q] = eval_tag.active && (sum == 8'h00);
   end
 
-  logic m_valid_r;
-  logic m_half_r;
-  rs_tag_t m_tag_r;
-  logic m_len_ok_r;
-  logic [RS_CNT_W-1:0] m_len_r;
-  logic [RS_HALF-1:0] m_roots_r;
-  rs_lam_t m_lam_r;
-  rs_om_t m_om_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      m_valid_r <= 1'b0;
-      m_half_r  <= 1'b0;
-    end else begin
-      m_valid_r <= eval_valid;
-      m_half_r  <= eval_half;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (eval_valid) begin
-      m_tag_r <= eval_tag;
-      m_len_ok_r <= eval_len_ok;
-      m_len_r <= eval_len;
-      m_roots_r <= roots;
-    end
-    if (eval_valid && eval_tag.active) begin
-      m_lam_r <= eval_lam;
-      m_om_r  <= eval_om;
-    end
-  end
-
   // RANK SCAN
-  // Kogge-Stone prefix count of the roots over two cycles: distances 1 to 4 here, 8 to 32
-  // after the register. The count of half 0 is added last, so that slots continue across
-  // the halves.
+  // Kogge-Stone prefix count of the roots over two cycles: distances 1 to 4 in the evaluation
+  // cycle, 8 to 32 after the register. The count of half 0 is added last, so that slots continue
+  // across the halves.
   localparam int unsigned SCAN_LEVELS = $clog2(RS_HALF);
   localparam int unsigned SCAN_SPLIT = SCAN_LEVELS / 2;
 
@@ -163,7 +131,7 @@ module kd_rs_chien
   therm_t [SCAN_LEVELS:SCAN_SPLIT][RS_HALF-1:0] level;
 
   for (genvar q = 0; q < RS_HALF; q++) begin : g_scan_in
-    assign low_level[0][q] = {{(THERM_W - 1) {1'b0}}, m_roots_r[q]};
+    assign low_level[0][q] = {{(THERM_W - 1) {1'b0}}, roots[q]};
   end
 
   for (genvar l = 0; l < SCAN_SPLIT; l++) begin : g_scan_low
@@ -191,22 +159,22 @@ module kd_rs_chien
       c_valid_r <= 1'b0;
       c_half_r  <= 1'b0;
     end else begin
-      c_valid_r <= m_valid_r;
-      c_half_r  <= m_half_r;
+      c_valid_r <= eval_valid;
+      c_half_r  <= eval_half;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (m_valid_r) begin
-      c_tag_r <= m_tag_r;
-      c_len_ok_r <= m_len_ok_r;
-      c_len_r <= m_len_r;
-      c_roots_r <= m_roots_r;
+    if (eval_valid) begin
+      c_tag_r <= eval_tag;
+      c_len_ok_r <= eval_len_ok;
+      c_len_r <= eval_len;
+      c_roots_r <= roots;
       c_part_r <= low_level[SCAN_SPLIT];
     end
-    if (m_valid_r && m_tag_r.active) begin
-      c_lam_r <= m_lam_r;
-      c_om_r  <= m_om_r;
+    if (eval_valid && eval_tag.active) begin
+      c_lam_r <= eval_lam;
+      c_om_r  <= eval_om;
     end
   end
 
@@ -360,6 +328,8 @@ module kd_rs_chien
 `ifndef SYNTHESIS
   a_input_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid);
+  a_chien_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 (o_valid && !o_half));
   a_halves_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_valid_r && !c_half_r |=> c_valid_r && c_half_r);

@@ -29,6 +29,8 @@ module kd_rs_dec
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
   localparam int unsigned LATE_CYCLES = 2;  // beat delay of a flit with a two-pass CRC term
   localparam int unsigned HDR_BITS = $bits(kd_hdr_t);
+  localparam int unsigned SOLVE_DEPTH = 4;  // solver output to Forney result
+  localparam int unsigned SLOW_DEPTH = 10;  // solver input to Forney result
 
   // Header bits 2 to 0
   typedef struct packed {
@@ -242,24 +244,26 @@ module kd_rs_dec
 
   logic bm_out_valid;
   rs_tag_t bm_out_tag;
+  logic bm_out_dropped;
   rs_lam_t bm_lambda;
   rs_om_t bm_omega;
   logic bm_len_ok;
   logic [RS_CNT_W-1:0] bm_len;
 
   kd_rs_bm u_bm (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (bm_valid),
-      .i_syn   (bm_syn),
-      .i_tag   (bm_tag),
-      .i_drop  (fast_taken_r),
-      .o_valid (bm_out_valid),
-      .o_tag   (bm_out_tag),
-      .o_lambda(bm_lambda),
-      .o_omega (bm_omega),
-      .o_len_ok(bm_len_ok),
-      .o_len   (bm_len)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (bm_valid),
+      .i_syn    (bm_syn),
+      .i_tag    (bm_tag),
+      .i_drop   (fast_taken_r),
+      .o_valid  (bm_out_valid),
+      .o_tag    (bm_out_tag),
+      .o_dropped(bm_out_dropped),
+      .o_lambda (bm_lambda),
+      .o_omega  (bm_omega),
+      .o_len_ok (bm_len_ok),
+      .o_len    (bm_len)
   );
 
   logic ch_valid;
@@ -275,19 +279,11 @@ module kd_rs_dec
   logic ch_len_ok;
   logic [RS_CNT_W-1:0] ch_len;
 
-  // Codewords already solved by the fast path need no search
-  rs_tag_t chien_tag;
-
-  always_comb begin
-    chien_tag = bm_out_tag;
-    chien_tag.active = bm_out_tag.active && !fast_taken_r[bm_out_tag.slot];
-  end
-
   kd_rs_chien u_chien (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (bm_out_valid),
-      .i_tag        (chien_tag),
+      .i_tag        (bm_out_tag),
       .i_lambda     (bm_lambda),
       .i_omega      (bm_omega),
       .i_len_ok     (bm_len_ok),
@@ -334,6 +330,17 @@ module kd_rs_dec
       .o_errs         (fy_errs)
   );
 
+  // Drop mark of each codeword, in step with it from the solver output to the Forney result
+  logic [SOLVE_DEPTH-1:0] dropped_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dropped_line_r <= '0;
+    end else begin
+      dropped_line_r <= {dropped_line_r[SOLVE_DEPTH-2:0], bm_out_valid && bm_out_dropped};
+    end
+  end
+
   // Codeword A waits for B of the same flit
   rs_cw_errs_t slow_a_errs_r;
   logic slow_a_unc_r;
@@ -366,7 +373,7 @@ module kd_rs_dec
 
   assign fast_info  = info_r[fast_slot];
   assign slow_info  = info_r[fy_tag.slot];
-  assign slow_fresh = fy_valid && fy_tag.cw && !fast_taken_r[fy_tag.slot];
+  assign slow_fresh = fy_valid && fy_tag.cw && !dropped_line_r[SOLVE_DEPTH-1];
 
   always_comb begin
     fast_status = status_errs(
@@ -587,6 +594,40 @@ module kd_rs_dec
   a_slow_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fy_valid && !fy_tag.cw |-> ##2 fy_valid && fy_tag.cw);
+  // Dropped codewords keep their valid, so both latencies hold for every codeword
+  a_slow_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bm_valid && !bm_tag.cw |-> ##SLOW_DEPTH fy_valid && !fy_tag.cw);
+  a_solve_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bm_out_valid |-> ##SOLVE_DEPTH fy_valid);
+  a_dropped_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bm_out_valid && bm_out_dropped |-> !bm_out_tag.active);
+
+  // One status per flit
+  // A completed flit owes a status until it gets one. Its slot comes round again only after its
+  // beats have left, which needs the status, so a missing status shows at the reuse of the slot.
+  logic [SLOTS-1:0] status_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_owed_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (beat_last && (wr_slot_r == RX_SLOT_W'(s))) status_owed_r[s] <= 1'b1;
+        else if (o_status_valid && (o_status.slot == RX_SLOT_W'(s))) status_owed_r[s] <= 1'b0;
+      end
+    end
+  end
+
+  a_status_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_status_valid |-> status_owed_r[o_status.slot]);
+  a_status_before_reuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_last |-> !status_owed_r[wr_slot_r]);
+  a_status_before_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_beat_valid && (o_beat_idx == '0) |-> !status_owed_r[o_beat_slot]);
   // verilator lint_off UNUSEDSIGNAL
   kd_hdr_t out_hdr;  // only the flit kind is checked
   // verilator lint_on UNUSEDSIGNAL

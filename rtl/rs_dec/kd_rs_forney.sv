@@ -26,18 +26,8 @@ module kd_rs_forney
 
   // EVALUATOR AND DERIVATIVE AT EACH ROOT
   // The odd part of the locator at x = 1/X is x times its derivative there.
-  logic                        g_valid_r;
-  logic                        g_half_r;
-  rs_tag_t                     g_tag_r;
-  logic    [RS_T_MAX-1:0]      g_slot_valid_r;
-  rs_pos_t [RS_T_MAX-1:0]      g_slot_pos_r;
-  logic    [RS_T_MAX-1:0][7:0] g_om_val_r;
-  logic    [RS_T_MAX-1:0][7:0] g_odd_val_r;
-  logic    [RS_T_MAX-1:0][7:0] g_factor_r;
-  logic                        g_fail_r;
-
-  logic    [RS_T_MAX-1:0][7:0] om_val;
-  logic    [RS_T_MAX-1:0][7:0] odd_val;
+  logic [RS_T_MAX-1:0][7:0] om_val;
+  logic [RS_T_MAX-1:0][7:0] odd_val;
 
   always_comb begin
     for (int k = 0; k < RS_T_MAX; k++) begin
@@ -50,43 +40,24 @@ module kd_rs_forney
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      g_valid_r <= 1'b0;
-      g_half_r  <= 1'b0;
-    end else begin
-      g_valid_r <= i_valid;
-      g_half_r  <= i_half;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      g_tag_r <= i_tag;
-      g_slot_valid_r <= i_slot_valid;
-      // Correctable when the register length is at most t and equals the number of roots
-      // among the 128 valid positions
-      g_fail_r <= i_tag.active && !(i_len_ok && (i_roots == {1'b0, i_len}));
-    end
-    if (i_valid && i_tag.active) begin
-      g_slot_pos_r <= i_slot_pos;
-      g_om_val_r   <= om_val;
-      g_odd_val_r  <= odd_val;
-      g_factor_r   <= i_slot_factor;
-    end
-  end
-
   // VALUES
+  // The inverse of the odd part runs beside the product of the evaluator and the factor.
   rs_cw_errs_t half_errs;
+  logic fail;
 
   always_comb begin
     for (int k = 0; k < RS_T_MAX; k++) begin
-      half_errs[k].valid = g_slot_valid_r[k];
-      half_errs[k].pos   = g_slot_pos_r[k];
-      half_errs[k].value = gf_mul(gf_inv(g_odd_val_r[k]), gf_mul(g_om_val_r[k], g_factor_r[k]));
+      half_errs[k].valid = i_slot_valid[k];
+      half_errs[k].pos   = i_slot_pos[k];
+      half_errs[k].value = gf_mul(gf_inv(odd_val[k]), gf_mul(om_val[k], i_slot_factor[k]));
     end
   end
 
+  // Correctable when the register length is at most t and equals the number of roots among the
+  // 128 valid positions
+  assign fail = i_tag.active && !(i_len_ok && (i_roots == {1'b0, i_len}));
+
+  // RESULT
   logic        r_valid_r;
   rs_tag_t     r_tag_r;
   logic        r_fail_r;
@@ -96,18 +67,18 @@ module kd_rs_forney
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
     end else begin
-      r_valid_r <= g_valid_r && g_half_r;
+      r_valid_r <= i_valid && i_half;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (g_valid_r) begin
-      r_tag_r  <= g_tag_r;
-      r_fail_r <= g_fail_r;
+    if (i_valid) begin
+      r_tag_r  <= i_tag;
+      r_fail_r <= fail;
       for (int k = 0; k < RS_T_MAX; k++) begin
-        if (!g_half_r) begin
+        if (!i_half) begin
           r_errs_r[k] <= half_errs[k];
-        end else if (g_slot_valid_r[k]) begin
+        end else if (i_slot_valid[k]) begin
           r_errs_r[k] <= half_errs[k];
         end
       end
@@ -127,10 +98,10 @@ module kd_rs_forney
     // A simple root never has a zero derivative
     a_simple_root :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_valid_r && g_half_r && !g_fail_r && g_slot_valid_r[k] |-> g_odd_val_r[k] != 8'h00);
+      i_valid && i_half && !fail && i_slot_valid[k] |-> odd_val[k] != 8'h00);
     a_slot_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      g_valid_r && g_half_r && g_slot_valid_r[k] |-> !r_errs_r[k].valid);
+      i_valid && i_half && i_slot_valid[k] |-> !r_errs_r[k].valid);
   end
 `endif
 
