@@ -359,6 +359,34 @@ def build_directed(rng):
                 f.must_fail = True
                 for sym in rng.sample(range(1, N), 2 * f.t + 3):
                     f.add_error(2 * sym + beyond, rng.randrange(1, 256))
+
+    # Fast-solved and slow flits alternating back to back in both orders, at each width and t. The
+    # solver drops a fast-solved flit's codewords while the slow neighbours' codewords are in flight.
+    def fast_or_slow(fec, width, slow):
+        f = add(fec, width)
+        t = FEC_T[fec]
+        if slow:
+            low = 5 if t == 8 else 3
+            random_errors(f, rng, [rng.randint(low, t), rng.randint(low, t)][:: rng.choice((1, -1))])
+        else:
+            random_errors(f, rng, [rng.randint(1, 2), rng.randint(0, 2)][:: rng.choice((1, -1))])
+        return f
+
+    for width in (0, 1):
+        for fec in (2, 1):
+            for slow_first in (True, False):
+                for k in range(10):
+                    fast_or_slow(fec, width, (k % 2 == 0) == slow_first)
+    # The same across parity switches, 16 to 8 and 8 to 16, on every pair of slow and fast flits, and
+    # a run that switches on every flit
+    for width in (0, 1):
+        for first, second in ((2, 1), (1, 2)):
+            for slow_a in (True, False):
+                for slow_b in (True, False):
+                    fast_or_slow(first, width, slow_a)
+                    fast_or_slow(second, width, slow_b)
+        for k in range(16):
+            fast_or_slow(2 if k % 2 else 1, width, k % 3 != 1)
     return flits
 
 

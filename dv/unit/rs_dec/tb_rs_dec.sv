@@ -5,19 +5,19 @@ module tb_rs_dec;
   localparam int unsigned MAX_FLITS = 8192;
   localparam int unsigned FLIT_W = FLIT_BYTES * 8;
   localparam int unsigned FAST_LIMIT = 5;  // last beat to status, at most two errors per codeword
-  localparam int unsigned SLOW_LIMIT = 22;  // any correctable pattern
+  localparam int unsigned SLOW_LIMIT = 18;  // any correctable pattern
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned FIRST_BEAT_WAIT = 2;  // status to the first beat out
   localparam int unsigned TWO_PASS_WAIT = 4;  // the same when the CRC term takes two passes
-  // Last beat in to last beat out of a flit that nothing holds back: 29 on the slow path, 10 on the fast
+  // Last beat in to last beat out of a flit that nothing holds back: 25 on the slow path, 10 on the fast
   localparam int unsigned BEAT_LIMIT = SLOW_LIMIT + TWO_PASS_WAIT + FLIT_BEATS - 1;
   localparam int unsigned FAST_BEAT = FAST_LIMIT + FIRST_BEAT_WAIT + FLIT_BEATS - 1;
   localparam int unsigned LAG_LIMIT = BEAT_LIMIT - FAST_BEAT;
   localparam int unsigned TERM_LIMIT = 4;  // status to CRC term
   localparam int unsigned TERM_BINS = 16;
   // Catch-up after a slow flit. A flit at x8 gives back 4 cycles and a short flit at x16 gives back 3,
-  // so the lag is gone after 5 flits at x8, and at x16 after 7 short flits plus the flit checked, which
-  // can be short itself.
+  // so the lag of 15 is gone after 4 flits at x8, and at x16 after 5 short flits plus the flit checked,
+  // which can be short itself.
   localparam int unsigned X8_GIVE_BACK = 4;
   localparam int unsigned SHORT_GIVE_BACK = FLIT_BEATS - 1;
   localparam int unsigned CATCH_X8_FLITS = (LAG_LIMIT + X8_GIVE_BACK - 1) / X8_GIVE_BACK;
