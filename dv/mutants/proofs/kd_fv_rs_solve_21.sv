@@ -181,9 +181,6 @@ module kd_fv_rs_solve_21
   assign same_chien =
       (gold_chien.e_pending_r == gate_chien.e_pending_r) && (gold_chien.e_tag_r == gate_chien.e_tag_r) &&
       (gold_chien.e_lam_hi_r == gate_chien.e_lam_hi_r) && (gold_chien.e_om_hi_r == gate_chien.e_om_hi_r) &&
-      (gold_chien.m_valid_r == gate_chien.m_valid_r) && (gold_chien.m_half_r == gate_chien.m_half_r) &&
-      (gold_chien.m_tag_r == gate_chien.m_tag_r) && (gold_chien.m_roots_r == gate_chien.m_roots_r) &&
-      (gold_chien.m_lam_r == gate_chien.m_lam_r) && (gold_chien.m_om_r == gate_chien.m_om_r) &&
       (gold_chien.c_valid_r == gate_chien.c_valid_r) && (gold_chien.c_half_r == gate_chien.c_half_r) &&
       (gold_chien.c_tag_r == gate_chien.c_tag_r) && (gold_chien.c_roots_r == gate_chien.c_roots_r) &&
       (gold_chien.c_part_r == gate_chien.c_part_r) && (gold_chien.c_lam_r == gate_chien.c_lam_r) &&
@@ -201,21 +198,12 @@ module kd_fv_rs_solve_21
   assign same_chien_len =
       (!gold_chien.e_tag_r.active ||
        ((gold_chien.e_len_ok_r == gate_chien.e_len_ok_r) && (gold_chien.e_len_r == gate_chien.e_len_r))) &&
-      (!gold_chien.m_tag_r.active ||
-       ((gold_chien.m_len_ok_r == gate_chien.m_len_ok_r) && (gold_chien.m_len_r == gate_chien.m_len_r))) &&
       (!gold_chien.c_tag_r.active ||
        ((gold_chien.c_len_ok_r == gate_chien.c_len_ok_r) && (gold_chien.c_len_r == gate_chien.c_len_r))) &&
       (!gold_chien.s_tag_r.active ||
        ((gold_chien.s_len_ok_r == gate_chien.s_len_ok_r) && (gold_chien.s_len_r == gate_chien.s_len_r)));
 
   assign same_forney =
-      (gold_forney.g_valid_r == gate_forney.g_valid_r) && (gold_forney.g_half_r == gate_forney.g_half_r) &&
-      (gold_forney.g_tag_r == gate_forney.g_tag_r) &&
-      (gold_forney.g_slot_valid_r == gate_forney.g_slot_valid_r) &&
-      (gold_forney.g_slot_pos_r == gate_forney.g_slot_pos_r) &&
-      (gold_forney.g_om_val_r == gate_forney.g_om_val_r) &&
-      (gold_forney.g_odd_val_r == gate_forney.g_odd_val_r) &&
-      (gold_forney.g_factor_r == gate_forney.g_factor_r) && (gold_forney.g_fail_r == gate_forney.g_fail_r) &&
       (gold_forney.r_valid_r == gate_forney.r_valid_r) && (gold_forney.r_tag_r == gate_forney.r_tag_r) &&
       (gold_forney.r_fail_r == gate_forney.r_fail_r) && (gold_forney.r_errs_r == gate_forney.r_errs_r);
 
@@ -223,7 +211,6 @@ module kd_fv_rs_solve_21
   u_same_start :
   assume property (@(posedge i_clk) !start || (same_chien && same_forney &&
       (gold_chien.e_len_ok_r == gate_chien.e_len_ok_r) && (gold_chien.e_len_r == gate_chien.e_len_r) &&
-      (gold_chien.m_len_ok_r == gate_chien.m_len_ok_r) && (gold_chien.m_len_r == gate_chien.m_len_r) &&
       (gold_chien.c_len_ok_r == gate_chien.c_len_ok_r) && (gold_chien.c_len_r == gate_chien.c_len_r) &&
       (gold_chien.s_len_ok_r == gate_chien.s_len_ok_r) && (gold_chien.s_len_r == gate_chien.s_len_r)));
 
