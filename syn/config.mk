@@ -111,9 +111,15 @@ ifeq ($(DESIGN_NICKNAME),kd_rx_msgbuf.rreq)
 export VERILOG_TOP_PARAMS = DEPTH 32
 endif
 
-# Stages 2 and 3 of kd_rs_bm pass 8-parity codewords unchanged and drop the slots that the fast path solved.
+# Stage 0 of kd_rs_bm is the default set with two iterations per cycle. Stage 1 runs three and ends an 8-parity
+# codeword after one iteration of its second cycle. Stage 2 runs three, passes 8-parity codewords unchanged
+# and drops the slots that the fast path solved.
+ifeq ($(DESIGN_NICKNAME),kd_rs_bm_stage.tap)
+export VERILOG_TOP_PARAMS = ITERATIONS 3 T4_TAP 1
+endif
+
 ifeq ($(DESIGN_NICKNAME),kd_rs_bm_stage.bypass)
-export VERILOG_TOP_PARAMS = BYPASS 1
+export VERILOG_TOP_PARAMS = ITERATIONS 3 BYPASS 1
 endif
 
 export TNS_END_PERCENT   = 100
