@@ -200,6 +200,77 @@ which after a reset can be any value.
 ``init`` cycle therefore writes no line into the cleared buffers. Beats in the two stages before it still
 reach the buffers after ``init`` (``known_issues.rst``).
 
+Decoder slow path
+-----------------
+
+The slow path solves every codeword with errors, and its result is used when the fast path cannot solve
+both codewords of the flit. Cycle 0 is the last beat of the flit at the decoder input. The syndromes are
+registered in cycle 1, where codeword A (even bytes) enters the solver. Codeword B (odd bytes) waits in a
+holding register and enters two cycles later, so the solver takes one codeword every two cycles, which is
+the flit rate at x16.
+
+The solver is the reformulated inversionless Berlekamp-Massey algorithm in three ``kd_rs_bm_stage``
+instances. A codeword spends exactly two cycles in each stage whatever its data, so the solver latency is
+6 cycles for both t and a switch between 8 and 16 parity keeps the output order.
+
+.. list-table:: Iterations of the solver stages
+   :header-rows: 1
+
+   * - stage
+     - iterations per cycle
+     - 16 parity, first + second cycle
+     - 8 parity, first + second cycle
+   * - 0
+     - 2
+     - 2 + 2
+     - 2 + 2
+   * - 1 (``T4_TAP``)
+     - 3
+     - 3 + 3
+     - 3 + 1
+   * - 2 (``BYPASS``)
+     - 3
+     - 3 + 3
+     - passes unchanged
+
+A codeword must get exactly 2t iterations, because one more shifts the locator. Stage 1 therefore takes an
+8-parity codeword from the end of the first iteration in its second cycle. Stage 0 runs two iterations
+per cycle and not three, because its first cycle also carries the codeword select and the t mask. One
+iteration is the swap decision (zero test of delta 0 and the sign of k), the buffers that carry it to the
+select of every theta element, a variable GF(2^8) multiply and the sum of two products. With the field
+polynomial folded in, product bits 2 to 7 sum 17 to 24 partial products in five levels of two-input XOR,
+and the sum of the two products adds a sixth.
+
+.. list-table:: Slow path of codeword A (B two cycles later)
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 1
+     - syndromes registered, stage 0
+   * - 3, 5
+     - stage 1, stage 2
+   * - 7
+     - solver result, Chien evaluates positions 0 to 63 and counts their roots over distances 1 to 4
+   * - 8
+     - positions 64 to 127 evaluated and counted, half 0 counted over distances 8 to 32 and compacted
+       into 8 slots
+   * - 9, 10
+     - Forney values of half 0, of half 1
+   * - 11
+     - Forney result of A (B in cycle 13)
+   * - 14
+     - ``o_status``, formed from B and the held A
+
+Stage 2 is entered in cycle 5 (A) and 7 (B), when the fast verdict of the flit is already in
+``fast_taken_r``. A codeword of a flit that the fast path solved is marked dropped there and is not
+loaded any further. The mark travels with the codeword, in the stage register and then in a 4-cycle
+delay line beside Chien and Forney, and it keeps the slow status of that flit from forming. The dropped
+codeword keeps its valid, so every codeword reaches the Forney output exactly 10 cycles after it entered
+the solver (``a_bm_latency``, ``a_chien_latency``, ``a_slow_latency`` and ``a_solve_latency``).
+``a_status_once`` and ``a_status_before_reuse`` of ``kd_rs_dec`` check that every completed flit gets
+exactly one status before its slot is used again.
+
 Decoder statuses
 ----------------
 
@@ -217,7 +288,7 @@ The CRC term of a single-pass status comes 2 cycles after the status, and that o
 4 cycles after it. The assertions ``a_crc_term_bound`` and ``a_two_pass_apart`` of ``kd_rs_dec`` check the
 status rule in every simulation, and ``tb_rs_dec`` checks the bound on the terms of a ``kd_crc_fix`` fed
 with the decoder's own statuses. In ``tb_rs_dec`` on seeds 1 to 3 a status without FEC left at most 3
-cycles after its last beat (2 without the rule), and the slow path stayed within its budget of 22.
+cycles after its last beat (2 without the rule), and the slow path stayed within its budget of 18.
 
 Decoder output
 --------------
@@ -244,7 +315,7 @@ The first beat of a flit leaves 2 cycles after its status at the earliest, or 4 
 two passes, and the other beats of the flit follow in the next cycles without a gap. A flit never starts
 before the last beat of the flit ahead of it has left. At x16 the lanes also deliver one beat per cycle,
 so a flit on the slow path holds back the flits behind it. The lag is at most the slow beat latency less
-the fast one, 29 less 10 cycles in the latency budgets below, so 19 cycles. The output works the lag off
+the fast one, 25 less 10 cycles in the latency budgets below, so 15 cycles. The output works the lag off
 only in cycles for which the input gives it no beat to send.
 
 To give it such cycles at x16, an idle flit without an LL message leaves as its beat 0 alone (a short
@@ -298,9 +369,9 @@ Each flit gives back to the output the cycles by which its arrival outlasts its 
      - 4
 
 A cycle without a beat at the input gives back one more. After a slow flit, a fast flit is therefore
-back at the fast-path figure (10 cycles, 7 for a short flit) from the fifth flit of a run at x8 (the lag
-of 19 cycles over 4, rounded up). At x16 it is back once seven short flits (19 over 3, rounded up) lie
-between the slow flit and it, so a short flit is back at the latest as the eighth. Payload, control and
+back at the fast-path figure (10 cycles, 7 for a short flit) from the fourth flit of a run at x8 (the
+lag of 15 cycles over 4, rounded up). At x16 it is back once five short flits (15 over 3) lie between the
+slow flit and it, so a short flit is back at the latest as the sixth. Payload, control and
 LL-bearing flits back to back at x16 give nothing back, so their beats keep the lag until short flits
 come (see ``known_issues.rst``).
 ``rs_dec_directed`` sends a slow flit followed by 24 fast payload flits at x8 and at x16, then short and
@@ -369,14 +440,15 @@ Latency budgets
    * - last beat at the receive pins to verdict, up to two errors per codeword
      - 10 (specification): lanes 3, syndromes 1, fast path 4, CRC term and verdict 2
    * - same, any correctable pattern
-     - 40 (specification); internal budget 28: lanes 3, syndromes 1, BM 8, Chien 2, Forney 3, CRC and
-       verdict 3 (5 when the CRC term takes two passes), slack 8 (6)
+     - 40 (specification); internal budget 24: lanes 3, decoder 18, CRC and verdict 3, or 26 when the
+       CRC term takes two passes (CRC and verdict 5)
    * - decoder, last beat in to status
-     - 5 on the fast path and without FEC, 22 for any correctable pattern
+     - 5 on the fast path and without FEC, 18 for any correctable pattern (14 without status arbiter
+       waits)
    * - decoder, status to first beat out
      - 2, or 4 when the CRC term takes two passes
    * - decoder, last beat in to last beat out, flit not held by the flit ahead
-     - 10 on the fast path (7 for a short flit), 29 for any correctable pattern: status 22, first beat 4,
+     - 10 on the fast path (7 for a short flit), 25 for any correctable pattern: status 18, first beat 4,
        three more beats
    * - decoder throughput
      - one codeword every 2 cycles for every correctable pattern
@@ -416,7 +488,7 @@ below a full flit (message end, queue, credit, a credit bound older than the cre
    * - beat carrying the last word of the line on the pins
      - 5
    * - decoder status of its flit
-     - 63: channel 32, last beat 3, slow path 28
+     - 59: channel 32, last beat 3, slow path 24 (61 and 26 when the CRC term takes two passes)
    * - line written into the receive buffer RAM
      - 2
    * - line read from the RAM, which frees it
@@ -426,11 +498,11 @@ below a full flit (message end, queue, credit, a credit bound older than the cre
    * - header carrying the count on the peer's pins
      - 8: slot wait 4, to the pins 4
    * - that header passes its check at the transmitter
-     - 63
+     - 59 (61)
    * - credit back in the packer's plan state
      - 1
    * - whole loop
-     - 144, leaving 6 of the 150
+     - 136, leaving 14 of the 150, or 140 and 10 when both flits take two passes
 
 Bulk arbitration
 ----------------

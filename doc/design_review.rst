@@ -763,3 +763,63 @@ the packer model of the receive unit testbench limits the lines started per flit
        plan's inputs in one cycle and register the data into the buffer, as the unpacker does.
      - ``link_rx_msgbuf`` checks that a plan picks only slots that carried a fragment of its class in its
        beat. The ``rx_msgbuf`` proof uses the same pairing.
+
+Shorter decoder slow path
+-------------------------
+
+The slow path of ``kd_rs_dec`` was cut from 18 to 14 cycles between the last beat and the status, because
+the stream credit loop crosses it twice (``architecture.rst``, decoder slow path). The solver runs its 16
+iterations in three stages instead of four, and the Chien search and the Forney step each lose one
+register. The proposal was reviewed by a reviewer who had no part in it and worked from the requirements
+and the proposal, without the RTL. The review confirmed the iteration counts, the 6-cycle solver latency
+for both t, the output order across parity switches, the Chien and Forney timeline, the status arbiter
+cases and the saving of 4 cycles per pass. The rows below are the faults it showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - B1
+     - The proposal ran three iterations per cycle in stage 0, whose first cycle also carries the codeword
+       select and the t mask. With the input delay of the unit budget that stage keeps about +5 ps before
+       placement, and below zero after routing on the proposal's own scaling of the layout loss.
+     - medium
+     - The stages run 2, 3 and 3 iterations per cycle. Stage 0 keeps the select, the mask and two
+       iterations, as before. Stage 1 ends an 8-parity codeword after one iteration of its second cycle
+       (``T4_TAP``), so t = 4 gets 2 + 2 + 3 + 1 iterations. Stage 2 keeps ``BYPASS`` and the drop.
+     - ``make synth UNIT=kd_rs_dec``, and the galois and reedsolo vectors of every ``tb_rs_dec`` test,
+       which fail on a wrong iteration count
+   * - B2
+     - The source of the drop at the Chien input was not stated. Read from a register of the fast verdict
+       after the codeword has left stage 2, it can hold the verdict of the next flit, so a slow flit loses
+       its status and the status arbiter hangs, or a fast-solved flit gets a second status. The proposed
+       latency assertions also had no reset qualifier and did not allow for dropped codewords.
+     - medium
+     - Stage 2 marks a codeword dropped when it enters, and the mark travels with the codeword to the
+       status. A dropped codeword keeps its valid, so the latency assertions hold for every codeword. They
+       are written with ``disable iff (!i_rst_n)``. ``a_status_once``, ``a_status_before_reuse`` and
+       ``a_status_before_beats`` check one status per completed flit.
+     - ``rs_dec_directed``: fast-solved and slow flits alternating back to back in both orders, at x16
+       and x8, for t = 8 and t = 4, and across 16-to-8 and 8-to-16 parity switches. ``rs_dec_reset``
+       runs the assertions through a reset with flits in every stage.
+   * - B3
+     - The verdict budget row listed syndromes 1, BM 6, Chien 1 and Forney 2, which leaves out 4 cycles of
+       the decoder. With the decoder at its status budget of 18 the verdict takes 24 cycles, and 26 when
+       the CRC term takes two passes.
+     - low
+     - The row reads lanes 3, decoder 18, CRC and verdict 3 or 5, so 24 or 26 within the specification's
+       40. The credit loop is 136 cycles with one pass per flit and 140 with two.
+     - ``fec16_storm.req`` and ``ll_cut.req`` (LL verdicts), ``stream_goodput`` (credit loop stages)
+   * - B4
+     - The proposal gave four XOR levels per product bit of a variable GF(2^8) multiply. With the field
+       polynomial folded in, bits 2 to 7 sum 17 to 24 partial products and need five levels, and the sum
+       of the two products adds one more.
+     - low
+     - The specification gives five levels per product bit and one for the sum. The stage arrangement of
+       B1 is judged on the synthesis of the real stages.
+     - ``make synth UNIT=kd_rs_dec``
