@@ -792,8 +792,9 @@ cases and the saving of 4 cycles per pass. The rows below are the faults it show
      - The stages run 2, 3 and 3 iterations per cycle. Stage 0 keeps the select, the mask and two
        iterations, as before. Stage 1 ends an 8-parity codeword after one iteration of its second cycle
        (``T4_TAP``), so t = 4 gets 2 + 2 + 3 + 1 iterations. Stage 2 keeps ``BYPASS`` and the drop.
-     - ``make synth UNIT=kd_rs_dec``, and the galois and reedsolo vectors of every ``tb_rs_dec`` test,
-       which fail on a wrong iteration count
+     - The galois and reedsolo vectors of every ``tb_rs_dec`` test, which fail on a wrong iteration
+       count (seeds 1 to 3). Timing is open: ``make synth UNIT=kd_rs_dec`` has not completed on this
+       change, and the stage sets have not been synthesized or laid out.
    * - B2
      - The source of the drop at the Chien input was not stated. Read from a register of the fast verdict
        after the codeword has left stage 2, it can hold the verdict of the next flit, so a slow flit loses
@@ -814,12 +815,14 @@ cases and the saving of 4 cycles per pass. The rows below are the faults it show
      - low
      - The row reads lanes 3, decoder 18, CRC and verdict 3 or 5, so 24 or 26 within the specification's
        40. The credit loop is 136 cycles with one pass per flit and 140 with two.
-     - ``fec16_storm.req`` and ``ll_cut.req`` (LL verdicts), ``stream_goodput`` (credit loop stages)
+     - Budget arithmetic only. ``fec16_storm.req``, ``ll_cut.req`` and ``stream_goodput`` measure the
+       verdicts and the loop but have not been run on this change, and no test yet measures a slow
+       two-pass flit behind status arbiter waits.
    * - B4
      - The proposal gave four XOR levels per product bit of a variable GF(2^8) multiply. With the field
        polynomial folded in, bits 2 to 7 sum 17 to 24 partial products and need five levels, and the sum
        of the two products adds one more.
      - low
      - The specification gives five levels per product bit and one for the sum. The stage arrangement of
-       B1 is judged on the synthesis of the real stages.
-     - ``make synth UNIT=kd_rs_dec``
+       B1 is to be judged on the synthesis of the real stages.
+     - Text only, no synthesis figure yet (B1)
