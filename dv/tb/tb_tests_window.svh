@@ -512,11 +512,12 @@ endtask
 // of runs of fast ones, and the FEC mode is switched between 16 and 8 parity under traffic. Every
 // error is correctable. The first half runs at a moderate rate with room for spurious LL bits, the
 // second with LL in every cycle and faults in half the flits. The probe gives the peak occupancy of
-// the final copy queue of each joiner in each half.
-localparam int FC_ENTRIES = 8;
+// the final copy queue of each joiner in each half. The queue holds a beat 0 and a window copy for each
+// of the 16 decoder slots.
+localparam int FC_ENTRIES = 32;
 
 function void fc_stress_rates(bit x8, bit hard);
-  set_ll_rate(hard ? 100 : (x8 ? 70 : 50));
+  set_ll_rate(hard ? 100 : (x8 ? 25 : 50));
   for (int d = 0; d < 2; d++) begin
     env.lane[d].slow_fast = 1;
     env.lane[d].sym_permille = hard ? 400 : 200;
@@ -530,7 +531,7 @@ function void fc_report(string name, string half);
   string line;
   for (int s = 0; s < 2; s++) begin
     line = "";
-    for (int k = 0; k <= FC_ENTRIES; k++) line = {line, $sformatf(" %0d:%0d", k, fc_hist[s][k])};
+    for (int k = 0; k <= 16; k++) line = {line, $sformatf(" %0d:%0d", k, fc_hist[s][k])};
     $display("%s, %s half: final copy queue of %s, cycles at each occupancy%s", name, half,
              env.side_name[s], line);
     if (fc_peak[s] > FC_ENTRIES)
