@@ -439,7 +439,7 @@ one width the count runs as follows:
 
 - Entries come with the corrected beats, two per x8 flit at most (beat 0, and beat 2 two cycles later) and
   one per x16 flit. Flits leave the decoder at least 4 cycles apart, and each leaves between its fast-path
-  time and 19 cycles later (the lag above).
+  time and 15 cycles later (the lag above).
 - An entry is ready 3 cycles after beat 0 of its flit left the decoder at the latest. The CRC term comes
   at most 2 cycles after that beat (``a_decision_ready`` of ``kd_rx_unpack``), and the outcome registers
   follow a cycle later.
@@ -448,9 +448,9 @@ one width the count runs as follows:
   apart, so a ready copy that is not hidden starts at the latest in the fourth cycle it is offered
   (``a_final_within_four`` in ``kd_ll_port``).
 
-Counting the entries pushed against those that leave, as for a queue of fixed rates, gives at most 7
-entries when one is pushed at x8 and at most one at x16. The x8 count is largest after a flit that leaves
-the decoder 19 cycles late, when the flits queued behind it follow 4 cycles apart, each with two messages
+Counting the entries pushed against those that leave, as for a queue of fixed rates, gives at most 6
+entries when one is pushed at x8 (7 with the lag of 19 cycles of the earlier four-stage solver) and at
+most one at x16. The x8 count is largest after a flit that leaves the decoder 15 cycles late, when the flits queued behind it follow 4 cycles apart, each with two messages
 that owe final copies. The read of the copy RAM does not change it, because it falls in the cycle of the
 second beat of the previous final copy. Two cases break the count:
 
@@ -466,16 +466,15 @@ Decoder slot reuse
 
 The joiner takes slots in the order of the raw flits, so a slot is taken again 16 flits later, 64 cycles
 after its flit took it at x16 and 128 cycles at x8. A slot must retire before that: its flit joined, its
-corrected beats out and its final copies gone. With the figures above (last beat out at most 29 cycles
-after the last raw beat, beat 0 three cycles before it at both widths) the copies are ready at most 32
-cycles after the slot was taken at x16 and 36 at x8, so they have 31 and 91 cycles to leave. The margins
-use the present slow path and lag. A shorter slow path adds its gain to both.
+corrected beats out and its final copies gone. With the figures above (last beat out at most 25 cycles
+after the last raw beat, beat 0 three cycles before it at both widths) the copies are ready at most 28
+cycles after the slot was taken at x16 and 32 at x8, so they have 35 and 95 cycles to leave.
 
 - x16 alone: one entry at most waits ahead, and a copy starts within 4 cycles of being offered, so it
-  leaves within 9 cycles of being ready. The margin is 22 cycles.
-- x8 alone: 7 entries at most wait ahead, and the copy leaves within 33 cycles. The margin is 58 cycles.
+  leaves within 9 cycles of being ready. The margin is 26 cycles.
+- x8 alone: 6 entries at most wait ahead, and the copy leaves within 29 cycles. The margin is 66 cycles.
 - Across a switch from x8 to x16, or with hidden copies, the count above gives no bound, and a backlog
-  of 7 entries at x16 already takes the whole 31 cycles. No margin can be shown.
+  of 6 entries at x16 with a final copy owed by every flit is not worked off. No margin can be shown.
 
 The reuse is therefore made safe in the RTL. A flit that takes a slot which has not retired (a clash) is
 marked (``clash_r``). It queues no final copy and does not write the copy outcome, so the copies of the

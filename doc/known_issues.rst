@@ -176,8 +176,8 @@ Weaknesses found by reasoning or probes
    * - Final copy and slot reuse
      - The final copy queue of ``kd_ll_join`` holds one copy of each kind per decoder slot and cannot
        overflow (``architecture.rst``, final copy queue). The margin between a slot's last final copy and
-       the next flit in that slot is shown only within one width and without hidden copies (22 cycles at
-       x16, 58 at x8). Across a switch from x8 to x16, and for a hidden copy that waits for the verdict
+       the next flit in that slot is shown only within one width and without hidden copies (26 cycles at
+       x16, 66 at x8). Across a switch from x8 to x16, and for a hidden copy that waits for the verdict
        queue of the LL port, no margin is shown. A flit that takes a slot before it retired is refused at
        its join, and its LL messages are lost with an aborted or bad verdict. ``a_reuse_after_copy`` and
        ``a_reuse_after_retire`` fire on such a clash in every simulation. They did not fire in the nine
