@@ -44,6 +44,23 @@ package kd_ltx_pkg;
     logic [1:0] next_bytes;
   } kd_class_offer_t;
 
+  // Offer inputs of one class, registered before the credit that has arrived since is counted
+  typedef struct packed {
+    logic [MSG_WORDS_W-1:0] queued;       // words of the message past the planned ones
+    logic                   done;
+    logic                   som;
+    logic [1:0]             bytes;
+    logic [3:0]             offset;       // word in the line of the next one
+    logic [2:0]             budget;       // lines the flit may still write
+    logic                   fresh;        // for use in the next flit
+    logic [CREDIT_W-1:0]    spare;        // credit less the freed count, mod 256
+    logic [2:0]             end_lines;    // lines the rest of the message writes
+    logic [2:0]             start_lines;  // of them, lines it starts
+    logic [MSG_WORDS_W-1:0] next_queued;
+    logic                   next_done;
+    logic [1:0]             next_bytes;
+  } kd_offer_base_t;
+
   // Second segment of a beat whose offer is settled one cycle later
   typedef struct packed {
     logic       valid;

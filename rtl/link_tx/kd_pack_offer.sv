@@ -1,4 +1,4 @@
-// Class offers from the queue descriptors, the credit and the line budget, registered for the planner.
+// Class offers from the queue descriptors, the line budget and the credit that has arrived.
 module kd_pack_offer
   import kd_pkg::*;
   import kd_ltx_pkg::*;
@@ -11,7 +11,8 @@ module kd_pack_offer
     input logic         [NUM_CLASSES-1:0][MSG_WORDS_W-1:0] i_pos,
     input logic         [NUM_CLASSES-1:0]                  i_mid,
     input logic         [NUM_CLASSES-1:0][            2:0] i_lines,
-    input logic         [NUM_CLASSES-1:0][            7:0] i_credit,  // receive lines that may still start
+    input logic         [NUM_CLASSES-1:0][   CREDIT_W-1:0] i_credit,  // receive lines that may still start
+    input logic         [NUM_CLASSES-1:0][   CREDIT_W-1:0] i_freed,   // peer's freed lines counted in i_credit
     input logic         [NUM_CLASSES-1:0]                  i_fresh,   // for use in the next flit
 
     output kd_class_offer_t [NUM_CLASSES-1:0] o_offer
@@ -35,49 +36,73 @@ module kd_pack_offer
     return result;
   endfunction
 
+  // Words that a number of lines allows from a word offset, without limit from 15 lines on
+  function automatic logic [7:0] credit_words(input logic [CREDIT_W-1:0] credit, input logic [3:0] offset);
+    if (credit >= CREDIT_W'(15)) return 8'hFF;
+    return 8'({credit[3:0], 4'd0}) + ((offset != 4'd0) ? 8'(5'd16 - 5'(offset)) : 8'd0);
+  endfunction
+
+  // QUEUE AND LINE STATE
+  kd_offer_base_t [NC-1:0] base;
+  kd_offer_base_t [NC-1:0] base_r;
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      logic [6:0] stop;
+      base[c].queued = i_desc0[c].exists ? i_desc0[c].words - i_pos[c] : '0;
+      base[c].done = i_desc0[c].done;
+      base[c].som = !i_mid[c];
+      base[c].bytes = i_desc0[c].bytes;
+      base[c].offset = i_pos[c][3:0];
+      base[c].budget = i_fresh[c] ? 3'd4 : 3'd4 - i_lines[c];
+      base[c].fresh = i_fresh[c];
+      base[c].spare = i_credit[c] - i_freed[c];
+
+      // Lines of the rest of the message, used only when it ends in this flit and so is all in the
+      // offer. The next message gets the credit left after the lines it starts.
+      stop = 7'(base[c].offset) + 7'(base[c].queued[5:0]);
+      base[c].end_lines = 3'((stop + 7'd15) >> 4);
+      base[c].start_lines = base[c].end_lines - 3'(base[c].offset != 4'd0);
+      base[c].next_queued = i_desc1[c].exists ? i_desc1[c].words : '0;
+      base[c].next_done = i_desc1[c].done;
+      base[c].next_bytes = i_desc1[c].bytes;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) base_r <= '0;
+    else base_r <= base;
+  end
+
+  // OFFERS
+  // The credit is taken from the freed count of this cycle, so credit that arrived after the queue
+  // state was registered counts too. This is safe because the planner takes an offer only for a
+  // class that it has not placed since, and between its placements the credit of a class only grows.
   kd_class_offer_t [NC-1:0] offer;
 
   always_comb begin
     for (int c = 0; c < NC; c++) begin
-      logic [MSG_WORDS_W-1:0] queued;
-      logic [3:0] offset;
-      logic [7:0] credit_words;
-      logic [2:0] budget;
-      logic [6:0] stop;
-      logic [2:0] end_lines;
-      logic [2:0] start_lines;
-      logic [7:0] next_credit;
-      logic [7:0] next_credit_words;
-      logic [MSG_WORDS_W-1:0] next_queued;
+      logic [CREDIT_W-1:0] credit;
+      logic [CREDIT_W-1:0] next_credit;
       kd_offer_t [4:0] next_by_budget;
 
       // current message
-      queued = i_desc0[c].exists ? i_desc0[c].words - i_pos[c] : '0;
-      offset = i_pos[c][3:0];
-      budget = i_fresh[c] ? 3'd4 : 3'd4 - i_lines[c];
-      if (i_credit[c] >= 8'd15) credit_words = 8'hFF;
-      else credit_words = 8'({i_credit[c][3:0], 4'd0}) + ((offset != 4'd0) ? 8'(5'd16 - 5'(offset)) : 8'd0);
-      offer[c].bound = bound_offer(queued, i_desc0[c].done, credit_words);
-      offer[c].cur = line_offer(offer[c].bound, offset, budget);
-      offer[c].fresh = i_fresh[c] ? offer[c].cur : fresh_offer(offer[c].bound);
-      offer[c].som = !i_mid[c];
-      offer[c].queued = (queued != '0);
-      offer[c].bytes = i_desc0[c].bytes;
+      credit = base_r[c].spare + i_freed[c];
+      offer[c].bound = bound_offer(base_r[c].queued, base_r[c].done, credit_words(credit, base_r[c].offset));
+      offer[c].cur = line_offer(offer[c].bound, base_r[c].offset, base_r[c].budget);
+      offer[c].fresh = base_r[c].fresh ? offer[c].cur : fresh_offer(offer[c].bound);
+      offer[c].som = base_r[c].som;
+      offer[c].queued = (base_r[c].queued != '0);
+      offer[c].bytes = base_r[c].bytes;
 
-      // The message after it, once the current one ends in this flit. The rest of the current
-      // message is then all in the offer, so the lines it starts are known exactly and the next
-      // message gets the credit left after them.
-      stop = 7'(offset) + 7'(queued[5:0]);
-      end_lines = 3'((stop + 7'd15) >> 4);
-      start_lines = end_lines - 3'(offset != 4'd0);
-      next_credit = (i_credit[c] >= 8'(start_lines)) ? i_credit[c] - 8'(start_lines) : 8'd0;
-      next_credit_words = (next_credit >= 8'd15) ? 8'hFF : 8'({next_credit[3:0], 4'd0});
-      next_queued = i_desc1[c].exists ? i_desc1[c].words : '0;
-      offer[c].next_bound = bound_offer(next_queued, i_desc1[c].done, next_credit_words);
+      // message after it
+      next_credit = (credit >= CREDIT_W'(base_r[c].start_lines)) ? credit - CREDIT_W'(base_r[c].start_lines) : '0;
+      offer[c].next_bound = bound_offer(base_r[c].next_queued, base_r[c].next_done, credit_words(next_credit, 4'd0));
       for (int k = 0; k <= 4; k++) next_by_budget[k] = line_offer(offer[c].next_bound, 4'd0, 3'(k));
-      offer[c].next_cur = (end_lines <= budget) ? next_by_budget[budget-end_lines] : '0;
+      offer[c].next_cur = (base_r[c].end_lines <= base_r[c].budget) ?
+          next_by_budget[base_r[c].budget-base_r[c].end_lines] : '0;
       offer[c].next_fresh = offer[c].next_cur;
-      offer[c].next_bytes = i_desc1[c].bytes;
+      offer[c].next_bytes = base_r[c].next_bytes;
       if (!offer[c].cur.eom) begin
         offer[c].next_cur   = '0;
         offer[c].next_fresh = '0;
@@ -86,10 +111,7 @@ module kd_pack_offer
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_offer <= '0;
-    else o_offer <= offer;
-  end
+  assign o_offer = offer;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -99,7 +121,9 @@ module kd_pack_offer
     // an offer that ends the message holds all of it, at most 63 words
     a_end_is_whole :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        offer[c].cur.eom |-> MSG_WORDS_W'(offer[c].cur.words) == (i_desc0[c].words - i_pos[c]));
+        offer[c].cur.eom |-> MSG_WORDS_W'(offer[c].cur.words) == base_r[c].queued);
+    a_next_after_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) offer[c].next_cur.words != '0 |-> offer[c].cur.eom);
   end
 `endif
 

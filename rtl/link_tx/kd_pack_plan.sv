@@ -268,6 +268,7 @@ module kd_pack_plan
       .i_mid  (var_r.mid),
       .i_lines(var_r.lines),
       .i_credit(var_r.credit),
+      .i_freed(freed_r),
       .i_fresh(fresh_copy_r),
       .o_offer(ref_offer)
   );
