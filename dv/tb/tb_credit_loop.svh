@@ -13,6 +13,7 @@ typedef enum int {
   PL_MSG_END,
   PL_QUEUE,
   PL_CREDIT_STALE,
+  PL_CREDIT_LAST,
   PL_CREDIT,
   PL_LINES,
   PL_EMPTY,
@@ -52,27 +53,31 @@ longint cl_limit_short[PL_KINDS];  // words below the room
 int cl_low_credit_cycles;  // planner credit of the class below the four lines of a full flit
 longint cl_credit_sum;
 int cl_passes;
+logic [7:0] cl_freed_prev;  // planner's freed count of the class one cycle earlier
 
 // Sorts one pass by what held the offer of the class below the room of the flit
 function automatic void cl_pass(kd_ltx_pkg::kd_class_offer_t offer, logic [5:0] reach,
                                 logic [kd_ltx_pkg::MSG_WORDS_W-1:0] pos, kd_ltx_pkg::kd_msg_desc_t desc,
-                                logic [7:0] credit);
+                                logic [7:0] credit, logic [7:0] arrived);
   int words;
   int room;
   int queued;
   int credit_words;
+  int older_words;  // without the credit that arrived in the cycle before
   cl_limit_e why;
   words = int'(offer.cur.words);
   room = int'(reach);
   queued = desc.exists ? int'(desc.words) - int'(pos) : 0;
   credit_words = 16 * int'(credit) + ((pos[3:0] != 0) ? 16 - int'(pos[3:0]) : 0);
+  older_words = credit_words - 16 * int'(arrived);
   cl_passes++;
   cl_credit_sum += longint'(credit);
   if (words == 0) why = PL_EMPTY;
   else if (words >= room) why = PL_FULL;
   else if (offer.cur.eom) why = PL_MSG_END;
   else if (queued <= words) why = PL_QUEUE;
-  else if (int'(offer.bound.words) <= words && credit_words > words) why = PL_CREDIT_STALE;
+  else if (int'(offer.bound.words) <= words && older_words > words) why = PL_CREDIT_STALE;
+  else if (int'(offer.bound.words) <= words && credit_words > words) why = PL_CREDIT_LAST;
   else if (int'(offer.bound.words) <= words) why = PL_CREDIT;
   else why = PL_LINES;
   cl_limit[why]++;
@@ -230,7 +235,10 @@ always @(posedge clk) begin
             g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.reach[CL_CLASS],
             g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.pos[CL_CLASS],
             g_side[0].u_adapter.u_link_tx.u_packer.i_desc0[CL_CLASS],
-            g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.credit[CL_CLASS]);
+            g_side[0].u_adapter.u_link_tx.u_packer.u_plan.var_r.credit[CL_CLASS],
+            g_side[0].u_adapter.u_link_tx.u_packer.u_plan.freed_r[CL_CLASS] - cl_freed_prev);
+
+  cl_freed_prev = g_side[0].u_adapter.u_link_tx.u_packer.u_plan.freed_r[CL_CLASS];
 
   // beats at the pins of both sides
   for (int s = 0; s < 2; s++) begin
@@ -367,6 +375,7 @@ function automatic void cl_print();
         "message ends in the flit",
         "class queue holds no more",
         "credit bound older than the credit",
+        "credit arrived in the cycle before",
         "credit exhausted",
         "line budget or segment rules",
         "nothing offered, pass empty"

@@ -28,6 +28,8 @@ package kd_ltx_pkg;
   typedef struct packed {
     logic [7:0] words;
     logic       eom;    // the message ends with the last of them
+    logic [7:0] more;   // words queued past them when the credit was counted, up to 255
+    logic       ends;   // the message end is among those queued words
   } kd_bound_t;
 
   // Offers of one class: its current message and the one after it
@@ -42,6 +44,7 @@ package kd_ltx_pkg;
     kd_offer_t  next_fresh;
     kd_bound_t  next_bound;
     logic [1:0] next_bytes;
+    logic [CREDIT_W-1:0] mark;  // peer's freed count that the credit of the bounds includes
   } kd_class_offer_t;
 
   // Offer inputs of one class, registered before the credit that has arrived since is counted
@@ -227,6 +230,28 @@ package kd_ltx_pkg;
     logic                  cut;
   } kd_slot_flit_t;
 
+  // Bound after more lines of credit have arrived. The words queued past it are added up to the
+  // words of those lines, and the message end follows when all of them fit.
+  function automatic kd_bound_t credit_bound(input kd_bound_t bound, input logic [CREDIT_W-1:0] arrived);
+    kd_bound_t result;
+    logic [11:0] credit_words;
+    logic [7:0] take;
+    logic [8:0] sum;
+    result = bound;
+    credit_words = {arrived, 4'd0};
+    take = (12'(bound.more) <= credit_words) ? bound.more : credit_words[7:0];
+    sum = 9'(bound.words) + 9'(take);
+    if (!bound.eom && !sum[8]) begin
+      result.words = sum[7:0];
+      result.more  = bound.more - take;
+      result.eom   = bound.ends && (take == bound.more) && (take != 8'd0);
+    end
+    return result;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The offers below need only the words and the end of a bound.
+
   // Largest offer of a flit that starts fresh, from the queue and credit bound. Five lines would be
   // written only when the message ends past 64 words from the line start, so such an end is held back.
   function automatic kd_offer_t fresh_offer(input kd_bound_t bound);
@@ -266,5 +291,6 @@ package kd_ltx_pkg;
     end
     return result;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage

@@ -149,10 +149,10 @@ module kd_pack_beat
       next_used[c] = (cont1[c] > 6'(i_next_words)) ? i_next_words : 5'(cont1[c]);
       next_room[c] = i_next_words - next_used[c];
       next_reach[c] = i_next_reach - 6'(next_used[c]);
+      bound_capped[c] = st.offer[c].bound;
       bound_capped[c].words = st.offer[c].bound.words - 8'(st.reach[c]);
-      bound_capped[c].eom = st.offer[c].bound.eom;
+      bound_whole[c] = st.offer[c].bound;
       bound_whole[c].words = st.offer[c].bound.words - 8'(offer_words[c]);
-      bound_whole[c].eom = st.offer[c].bound.eom;
     end
   end
 
@@ -454,8 +454,8 @@ module kd_pack_beat
         end
       end else if (st.lazy.valid && st.lazy.cls == 3'(c)) begin
         nx.offer[c].som = 1'b0;
+        nx.offer[c].bound = st.lazy.bound;
         nx.offer[c].bound.words = st.lazy.bound.words - 8'(lazy_words);
-        nx.offer[c].bound.eom = st.lazy.bound.eom;
         nx.offer[c].fresh = fresh_offer(nx.offer[c].bound);
         if (st.lazy.crossed) begin
           nx.offer[c].cur = nx.offer[c].fresh;

@@ -25,7 +25,9 @@ module kd_pack_offer
                                             input logic [7:0] credit_words);
     kd_bound_t result;
     logic [7:0] words;
+    logic [MSG_WORDS_W-1:0] more;
     words = (queued > MSG_WORDS_W'(8'hFF)) ? 8'hFF : 8'(queued);
+    result.ends = done && queued != '0 && queued <= MSG_WORDS_W'(8'hFF);
     if (done && queued != '0 && queued <= MSG_WORDS_W'(credit_words)) begin
       result.words = words;
       result.eom   = 1'b1;
@@ -33,6 +35,8 @@ module kd_pack_offer
       result.words = (words < credit_words) ? words : credit_words;
       result.eom   = 1'b0;
     end
+    more = queued - MSG_WORDS_W'(result.words);
+    result.more = (more > MSG_WORDS_W'(8'hFF)) ? 8'hFF : 8'(more);
     return result;
   endfunction
 
@@ -103,6 +107,7 @@ module kd_pack_offer
           next_by_budget[base_r[c].budget-base_r[c].end_lines] : '0;
       offer[c].next_fresh = offer[c].next_cur;
       offer[c].next_bytes = base_r[c].next_bytes;
+      offer[c].mark = i_freed[c];
       if (!offer[c].cur.eom) begin
         offer[c].next_cur   = '0;
         offer[c].next_fresh = '0;

@@ -392,6 +392,32 @@ module kd_pack_plan
     return r;
   endfunction
 
+  // A class placed late in a pass keeps its own offer into the next one until a refresh includes
+  // the placement. Its bound then takes the credit that has arrived since the bound was counted, so
+  // that the first beat of the pass does not miss it. Picks, lazy updates and refreshes of this cycle
+  // take precedence, and the boost is formed from the registered state alone.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the offers, the hold counts and the lazy segment of the registered state are needed.
+  function automatic kd_var_t credit_held(input kd_var_t s, input kd_var_t v, input logic [NC-1:0] ref_ok,
+                                          input logic [NC-1:0][CREDIT_W-1:0] freed);
+    kd_var_t r;
+    r = s;
+    for (int c = 0; c < NC; c++) begin
+      logic kept;
+      kd_bound_t bound;
+      kept = !s.pend.one1[c] && !s.pend.one2_other[c] && !s.pend.one2_same[c] &&
+          !(v.lazy.valid && v.lazy.cls == 3'(c)) && !(ref_ok[c] && v.hold[c] == '0);
+      bound = credit_bound(v.offer[c].bound, freed[c] - v.offer[c].mark);
+      if (kept) begin
+        r.offer[c].bound = bound;
+        r.offer[c].fresh = fresh_offer(bound);
+        r.offer[c].mark  = freed[c];
+      end
+    end
+    return r;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Start state of the second half of an x8 flit. Only the beat geometry starts again. The offers
   // are cut again to the lines left in the flit, from registers, because a class whose segment
   // ended at word 31 would otherwise wait for a refresh that comes a cycle after beat 2.
@@ -447,8 +473,9 @@ module kd_pack_plan
 
   assign next_bits = var_bits_t'(next);
   assign next_ll_bits = var_bits_t'(next_ll);
-  assign start_bits = var_bits_t'(new_pass(next, first_end, 1'b0, 1'b0));
-  assign start_ll_bits = var_bits_t'(new_pass(next_ll, first_end, 1'b1, 1'b0));
+  assign start_bits = var_bits_t'(new_pass(credit_held(next, var_r, '1, freed_r), first_end, 1'b0, 1'b0));
+  assign start_ll_bits = var_bits_t'(new_pass(credit_held(next_ll, var_ll_r, ~(var_r.touched | var_ll_r.touched),
+                                                           freed_r), first_end, 1'b1, 1'b0));
   assign half_bits = var_bits_t'(new_half(next, var_r, pass_end_r, 1'b0));
   assign half_ll_bits = var_bits_t'(new_half(next_ll, var_ll_r, pass_end_r, 1'b1));
   assign init_bits = var_bits_t'(new_pass(kd_var_t'('0), first_end, 1'b1, 1'b1));
