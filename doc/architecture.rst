@@ -392,19 +392,29 @@ The stream credit loop is counted per receive line, from the cycle the packer ta
 cycle the packer holds the credit again. ``stream_goodput`` prints each stage with its worst and mean for
 stream channel 0 in the one-channel window.
 
-The loop alone does not set the goodput. The planner places a class only up to the offer that its queue,
-credit and line budget allowed when the offer was last refreshed, and a refresh lags a placement by up to
-three cycles. A flit planned in that gap carries less than the credit would allow, and a pass that finds
-nothing to place sends an idle flit. To keep this small:
+The loop alone does not set the goodput. The planner places a class only up to its offer, which bounds
+the message by its queued words, its credit and the lines left in the flit. ``kd_pack_offer`` registers the
+queue and line state of every class from the bookkeeping, and the credit is added after that register, from
+the freed count of the cycle in which the planner takes the offer. A placement reaches the bookkeeping two
+cycles after its pick, so for those cycles the class keeps its own offer, cut by the words it placed. Both
+forms are safe with credit that arrived later, because between two placements of a class its credit only
+grows. The credit is never on the pick path. To keep the shortfall small:
 
 - The bookkeeping takes a peer credit count in the cycle it arrives.
+- An offer taken from ``kd_pack_offer`` counts every credit count that arrived up to two cycles before the
+  pick. A count that arrives in the cycle before the pick waits for the next pass.
+- Every bound carries the words queued past it and the freed count that its credit includes. When a class
+  keeps its own offer into a new pass, because it was placed in the last cycles of the pass before, its
+  bound takes 16 words for every line freed since, up to the words queued. The message end follows when
+  all of them fit.
 - The offer for the message after one that ends in the flit gets the credit left after the lines that the
   rest of the ending message starts, counted exactly.
 - A pass whose first bulk beat placed nothing starts again at once, so an empty pass costs one idle flit
   and not two.
 
 ``stream_goodput`` also prints, for every pass of the one-channel window, what held the offer of channel 0
-below a full flit (message end, queue, credit, a credit bound older than the credit, line budget).
+below a full flit (message end, queue, credit, a credit bound older than the credit, credit that arrived
+in the cycle before the pick, line budget).
 
 .. list-table:: Stream credit loop at ``PHY_DLY=32``, in cycles
    :header-rows: 1
