@@ -27,7 +27,11 @@ Failing tests and missed targets
        ``kd_rx_unpack`` needs 3 cycles from a beat to the RAM write (segment walk, fragment packing, then
        the flit decision with the line rotation and the line plan). The excess lies in those stages and in the 2 cycles for
        which the decoder holds the beats of a two-pass flit. The stage printout is in
-       ``dv/tb/tb_credit_loop.svh``.
+       ``dv/tb/tb_credit_loop.svh``. On commit a6ee3a8, where an offer counts the credit of the cycle in
+       which it is taken, seed 1 gave 96.15% with one channel and 97.26% with four. Null padding fell from
+       1.65% to 1.08% of the slot space, and idle flits rose from 0.23% to 0.50% (15 empty passes against
+       7). The boost of held offers at a pass start (commit 1244f16) has not yet been run at the top level,
+       so the figures of this line are not those of the current RTL.
    * - ``link_tx_wrr_bound_x8``
      - At x8 with 16 parity and LL messages in beat 0 and in the window of every flit, seven classes of
        weight 15 and one of weight 1 compete. A class of weight 15 waited 266 slots against the 180 of
