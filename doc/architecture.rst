@@ -412,6 +412,10 @@ grows. The credit is never on the pick path. To keep the shortfall small:
 - A pass whose first bulk beat placed nothing starts again at once, so an empty pass costs one idle flit
   and not two.
 
+On commit 1244f16 ``make synth UNIT=kd_link_tx`` gave a worst setup slack of +140.5 ps, on the input path
+into the write data registers of class queue 4, which this logic does not reach. The worst endpoint of
+``u_packer`` had +345.1 ps. The unit had 245,698 cells and 43,898.7 um2.
+
 ``stream_goodput`` also prints, for every pass of the one-channel window, what held the offer of channel 0
 below a full flit (message end, queue, credit, a credit bound older than the credit, credit that arrived
 in the cycle before the pick, line budget).
