@@ -522,8 +522,9 @@ Both harnesses are miters of two copies driven by the same inputs. Every registe
 equal in the first cycle, as in one chip with or without the fault. Reset and every input are free, and
 ``i_valid`` may come in back-to-back cycles.
 
-- ``rs_bm_21`` compares two chains of four ``kd_rs_bm_stage``, one of them built from the mutated copy.
-  Each chain is connected as in ``kd_rs_bm``, with ``BYPASS`` set in stages 2 and 3, and both start from
+- ``rs_bm_21`` compares two chains of three ``kd_rs_bm_stage``, one of them built from the mutated copy.
+  Each chain is connected as in ``kd_rs_bm``, with two iterations per cycle in stage 0 and three in stages
+  1 and 2, ``T4_TAP`` set in stage 1 and ``BYPASS`` in stage 2, and both start from
   the same free state, of which the initial state of ``kd_rs_bm`` is one case. It proves that the valid and
   tag of the last stage are always equal, and that its state is equal whenever it is valid with an active
   tag. ``kd_rs_bm`` forms ``o_lambda``, ``o_omega``, ``o_len`` and ``o_len_ok`` from that state and tag
@@ -566,6 +567,10 @@ depth 2, and the ``function`` tasks are bounded checks of depth 2.
      - ``equal``, ``function``
      - smtbmc bitwuzla
      - 269, 75
+
+The times in the table are from the chain of four stages of two iterations and the Chien and Forney stages with
+their earlier registers. The proofs passed again on the three-stage chain with ``scripts/mutants.py prove
+21``, and their times on it are not recorded here.
 
 We took these times from ``scripts/mutants.py prove 21`` with both ``.sby`` files and ``--jobs 1``, which
 ran the four tasks one after another in about 9 minutes, at a load average of about 14 from other jobs.

@@ -129,9 +129,12 @@ Configuration
    * - ``VERILOG_TOP_PARAMS`` of ``kd_rx_msgbuf.rreq``
      - ``DEPTH 32``
      - the 32-line class buffer, passed to slang as ``-G``
+   * - ``VERILOG_TOP_PARAMS`` of ``kd_rs_bm_stage.tap``
+     - ``ITERATIONS 3 T4_TAP 1``
+     - stage 1 of ``kd_rs_bm``, passed to slang as ``-G``
    * - ``VERILOG_TOP_PARAMS`` of ``kd_rs_bm_stage.bypass``
-     - ``BYPASS 1``
-     - stages 2 and 3 of ``kd_rs_bm``, passed to slang as ``-G``
+     - ``ITERATIONS 3 BYPASS 1``
+     - stage 2 of ``kd_rs_bm``, passed to slang as ``-G``
    * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
      - 20 ps, 20 ps
      - repairs run on estimated parasitics, the sign-off check on extracted ones
@@ -1588,25 +1591,33 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
        launch on the rising edge since commit 5267e2e, which has
        not been laid out
    * - ``kd_rs_bm_stage``
-     - ``kd_rs_bm`` in ``kd_rs_dec``, stages 0 and 1
-     - 18,391
+     - ``kd_rs_bm`` in ``kd_rs_dec``, stage 0 (two iterations per cycle)
+     - 18,391 (four-stage solver)
      - 862
-     - pass on commit 26ea14e
+     - pass on commit 26ea14e with two iterations per cycle in
+       stages 0 and 1 of the four-stage solver; not run on the
+       three-stage solver
+   * - ``kd_rs_bm_stage.tap``
+     - ``kd_rs_bm`` in ``kd_rs_dec``, stage 1 (three iterations)
+     - not synthesized alone
+     - 862
+     - not run
    * - ``kd_rs_bm_stage.bypass``
-     - ``kd_rs_bm`` in ``kd_rs_dec``, stages 2 and 3
-     - 18,917
+     - ``kd_rs_bm`` in ``kd_rs_dec``, stage 2 (three iterations)
+     - 18,917 (two iterations, four-stage solver)
      - 862
-     - not finished on commit 26ea14e (stopped in detailed
-       routing)
+     - not finished on commit 26ea14e (two iterations, stopped in
+       detailed routing); not run on the three-stage solver
 
-``kd_rs_bm`` (77,376 cells) is laid out by its stages. The four stages are instances of ``kd_rs_bm_stage``,
-each of which runs two BM iterations on the codeword it holds. Stages 0 and 1 solve every codeword.
-Stages 2 and 3 are built with ``BYPASS`` set, so they pass 8-parity codewords unchanged and stop loading
-flits that the fast path has solved. One layout of each parameter set stands for two stages. The cells of
-these two rows are from ``make synth UNIT=kd_rs_bm_stage`` and ``make synth UNIT=kd_rs_bm_stage.bypass``
-on commit 7848aa7, not from the whole-design run. The initial state and the selection of the result stay in
-``kd_rs_bm`` (243 cells in ``make synth UNIT=kd_rs_bm``), so they are timed only in synthesis, like the glue
-of the other split units.
+``kd_rs_bm`` is laid out by its stages. The three stages are instances of ``kd_rs_bm_stage``. Stage 0 runs
+two BM iterations per cycle on the codeword it holds, and stages 1 and 2 run three. Stage 1 ends an
+8-parity codeword after one iteration of its second cycle (``T4_TAP``), and stage 2 is built with
+``BYPASS`` set, so it passes 8-parity codewords unchanged and marks the codewords of flits that the fast
+path has solved. One layout of each parameter set stands for its stage. The cells of the first and last
+rows are from ``make synth UNIT=kd_rs_bm_stage`` and ``make synth UNIT=kd_rs_bm_stage.bypass`` on commit
+7848aa7, with the four stages of two iterations of that commit, not from the whole-design run. The initial
+state and the selection of the result stay in ``kd_rs_bm``, so they are timed only in synthesis, like the
+glue of the other split units.
 
 ``kd_flit_packer`` is now only the glue of four sub-modules, each of them a unit of the plan above. Its own
 logic used to hold 29,182 cells around ``kd_pack_plan`` and ``kd_credit_report``, which left it no way to be
