@@ -1048,11 +1048,15 @@ endtask
 // counted by class. A class that starts to compete is timed from its first input handshake to
 // its first segment at the pins and to its first beat out of B.
 // Flit slots within which a class that starts to compete is placed: 2 plus, over the other
-// competing classes, ceil(64 w / 36) + 2 for weight w
+// competing classes, ceil(64 w / B) + 2 for weight w. B is the fewest bulk words that an x16 flit
+// without an LL message gives the turn holder, 49 in every FEC mode.
+localparam int WRR_HOLDER_WORDS = 49;
+
 function int wrr_bound(int c, int classes[$], int weights[8]);
   int b;
   b = 2;
-  foreach (classes[k]) if (classes[k] != c) b += (64 * weights[classes[k]] + 35) / 36 + 2;
+  foreach (classes[k])
+    if (classes[k] != c) b += (64 * weights[classes[k]] + WRR_HOLDER_WORDS - 1) / WRR_HOLDER_WORDS + 2;
   return b;
 endfunction
 
