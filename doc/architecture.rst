@@ -450,7 +450,8 @@ one width the count runs as follows:
 
 Counting the entries pushed against those that leave, as for a queue of fixed rates, gives at most 6
 entries when one is pushed at x8 (7 with the lag of 19 cycles of the earlier four-stage solver) and at
-most one at x16. The x8 count is largest after a flit that leaves the decoder 15 cycles late, when the flits queued behind it follow 4 cycles apart, each with two messages
+most two at x16, because an entry is offered a cycle after it is ready and can start 3 cycles later, after
+the next flit has pushed its own (Q7 in ``design_review.rst``). The x8 count is largest after a flit that leaves the decoder 15 cycles late, when the flits queued behind it follow 4 cycles apart, each with two messages
 that owe final copies. The read of the copy RAM does not change it, because it falls in the cycle of the
 second beat of the previous final copy. Two cases break the count:
 
@@ -470,8 +471,8 @@ corrected beats out and its final copies gone. With the figures above (last beat
 after the last raw beat, beat 0 three cycles before it at both widths) the copies are ready at most 28
 cycles after the slot was taken at x16 and 32 at x8, so they have 35 and 95 cycles to leave.
 
-- x16 alone: one entry at most waits ahead, and a copy starts within 4 cycles of being offered, so it
-  leaves within 9 cycles of being ready. The margin is 26 cycles.
+- x16 alone: two entries at most wait ahead, and a copy starts within 4 cycles of being offered, so it
+  leaves within 13 cycles of being ready. The margin is 22 cycles.
 - x8 alone: 6 entries at most wait ahead, and the copy leaves within 29 cycles. The margin is 66 cycles.
 - Across a switch from x8 to x16, or with hidden copies, the count above gives no bound, and a backlog
   of 6 entries at x16 with a final copy owed by every flit is not worked off. No margin can be shown.

@@ -28,14 +28,6 @@ Failing tests and missed targets
        the flit decision with the line rotation and the line plan). The excess lies in those stages and in the 2 cycles for
        which the decoder holds the beats of a two-pass flit. The stage printout is in
        ``dv/tb/tb_credit_loop.svh``.
-   * - ``ll_fc_stress_x8``
-     - The test asks for at least one spurious LL copy in each direction, made by an LL bit set in a
-       payload flit without a message in beat 0. With LL in 70% of the cycles at x8 nearly every payload
-       flit carries a message there, so the lane model found 0 or 1 such flit per direction, and the
-       check failed on seeds 1 to 5. It is a limit of the testbench, not of the design. Every other check
-       of the test passed on those seeds. A lower LL rate at x8 in the first half of the test (about 25%,
-       which leaves a third of the flits without a beat 0 message) would give such flits. That change was
-       not run.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 24 slots for class 0 joining class 1 at weight 15, 15 with eight classes at the reset
@@ -176,7 +168,7 @@ Weaknesses found by reasoning or probes
    * - Final copy and slot reuse
      - The final copy queue of ``kd_ll_join`` holds one copy of each kind per decoder slot and cannot
        overflow (``architecture.rst``, final copy queue). The margin between a slot's last final copy and
-       the next flit in that slot is shown only within one width and without hidden copies (26 cycles at
+       the next flit in that slot is shown only within one width and without hidden copies (22 cycles at
        x16, 66 at x8). Across a switch from x8 to x16, and for a hidden copy that waits for the verdict
        queue of the LL port, no margin is shown. A flit that takes a slot before it retired is refused at
        its join, and its LL messages are lost with an aborted or bad verdict. ``a_reuse_after_copy`` and
@@ -188,7 +180,12 @@ Weaknesses found by reasoning or probes
        and hidden messages, slow flits ahead of fast ones, FEC switches) reads the occupancy through a
        probe and found a peak of 5 or 6 entries on seeds 1 to 5, and ``ll_fc_stress`` 2 at x16, so the
        cover point ``c_fc_one_below`` of the 32 entries is not hit. No test or proof drives a clash, so
-       the refusal path has not run.
+       the refusal path has not run. The review of the change (Q1, Q4 to Q6 in ``design_review.rst``)
+       found that a clash, possible where no margin is shown, loses a corrected or clean LL message with
+       an aborted verdict where the requirements promise a final copy or a commit, that the slot-sized
+       queue no longer fails on a slow LL port, that the verdicts of the window and hidden messages of a
+       clashed flit are not stated, and that the start rule of the LL port may let a final copy start in
+       the cycle before a tap. None of these is fixed.
    * - Status rule without a proof
      - The status rule of the decoder (``architecture.rst``) leaves one of the two cycles after a two-pass
        status free and so bounds every CRC term by 4 cycles. The in-order flit decisions of

@@ -324,7 +324,8 @@ Top-level tests
    * - ``ll_fc_stress``, ``ll_fc_stress_x8``
      - the final copy queue of ``kd_ll_join`` at x16 and at x8: saturated AXI and stream traffic both
        ways, 16 parity, four FEC switches between 16 and 8 parity under traffic. In the first half LL
-       comes from both sides in 50% (x16) or 70% (x8) of the cycles. The lane model aims one symbol at the LL positions of a quarter of the flits
+       comes from both sides in 50% (x16) or 25% (x8) of the cycles, which leaves payload flits without a
+       message for the spurious LL bits. The lane model aims one symbol at the LL positions of a quarter of the flits
        with a message (a message byte, the tag, the LL bit or a reserved descriptor bit, and at x8 the
        same in the window or its header length), sets the LL bit and a valid length in 20% of the
        payload flits without a message, and sends a slow flit (3 to t errors in both codewords) in 20%
