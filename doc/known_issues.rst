@@ -16,18 +16,16 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - ``stream_goodput``
-     - Stream only, 1,024-byte packets, 16 parity, errors in every codeword, ``PHY_DLY=32``: 95.87% of
-       207.36 Gb/s with one channel against 97%. Four channels reach 97.79%. With one channel the link is
-       bound by credit: the loop of a receive line averages 147.0 cycles (worst 154) against the 144 of the
-       budget table. The peer header check now takes 63.5 cycles against 63, because ``kd_rx_order`` hands
-       the header fields over one cycle after the CRC term. The write into the receive buffer still takes
-       9.7 cycles after the decoder status against 2. A flit whose CRC term takes two passes leaves the
-       decoder 4 cycles after its status, its line can lie in any of the four beats, and
-       ``kd_rx_unpack`` needs 3 cycles from a beat to the RAM write (segment walk, fragment packing, then
-       the flit decision with the line rotation and the line plan). The excess lies in those stages and in the 2 cycles for
-       which the decoder holds the beats of a two-pass flit. The stage printout is in
-       ``dv/tb/tb_credit_loop.svh``.
+   * - ``ll_fc_stress.s3``
+     - At x16 with LL from both sides in every cycle, aimed faults in half the flits with a message and
+       switches between 16 and 8 parity, the final copy queue of A reached 7 entries, and a speculative
+       copy took receive index 3 while the final copy of the earlier copy with index 3 still waited. The
+       LL output carries a speculative and a final copy in every 4-cycle flit when every flit owes a final
+       copy, so a backlog is not worked off, and a copy that waits more than 16 flits meets its index
+       again. The verdict and the final copy of that index are then ambiguous at the ports. The test
+       passes on seeds 1 and 2 (peaks 5 and 6), and seed 3 passed on the earlier RTL, before the shorter
+       decoder slow path and the slot-sized final copy queue. Which of the two changes exposes it is not
+       yet known. Not fixed.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 24 slots for class 0 joining class 1 at weight 15, 15 with eight classes at the reset
