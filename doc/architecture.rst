@@ -524,8 +524,9 @@ beat 1, receive lanes 3 and the LL tap 1, 14 cycles in all. The first output bea
 to 31, which come in the high half of the beat at x8.
 
 The stream credit loop is counted per receive line, from the cycle the packer takes its credit to the
-cycle the packer holds the credit again. ``stream_goodput`` prints each stage with its worst and mean for
-stream channel 0 in the one-channel window.
+cycle the packer holds the credit again. ``stream_goodput`` prints each stage with its worst, mean and
+budget for stream channel 0 in the one-channel window. The test fails when the worst of a stage exceeds
+its budget in the table at the end of this section, or when the worst loop exceeds 150 cycles.
 
 The loop alone does not set the goodput. The planner places a class only up to its offer, which bounds
 the message by its queued words, its credit and the lines left in the flit. ``kd_pack_offer`` registers the
@@ -563,23 +564,88 @@ in the cycle before the pick, line budget).
    * - credit taken at placement
      - 0
    * - beat carrying the last word of the line on the pins
-     - 5
+     - 10 for a line that ends in the next flit: decision to the pins 5, one flit slot 4, beat 1 of
+       the next flit
    * - decoder status of its flit
-     - 59: channel 32, last beat 3, slow path 24 (61 and 26 when the CRC term takes two passes)
+     - 60: last beat 3, channel 32, lane skew 4, receive lanes 3, decoder 18 (slow path 14, status
+       arbiter waits 4)
    * - line written into the receive buffer RAM
-     - 2
+     - 27: status to first beat 2, output lag behind a slow flit 15, beats 1 to 3 3,
+       ``kd_rx_unpack`` to the RAM write 3, write queue 4
    * - line read from the RAM, which frees it
-     - 1
+     - 1, with the stream output ready in every cycle
    * - freed count in the report counter
      - 1
    * - header carrying the count on the peer's pins
-     - 8: slot wait 4, to the pins 4
+     - 11: report slot wait 3, a forced round robin header 4, header out of the packer to the pins 4
    * - that header passes its check at the transmitter
-     - 59 (61)
+     - 65: last beat 3, channel 32, lane skew 4, receive lanes 3, decoder 18, CRC term 4 of a two-pass
+       status (2 for one pass, 63 in all), ack and credit update 1
    * - credit back in the packer's plan state
      - 1
+   * - sum of the stage budgets
+     - 176, no bound on one line's loop (below)
    * - whole loop
-     - 136, leaving 14 of the 150, or 140 and 10 when both flits take two passes
+     - 150, which 8 KiB at 54 bytes per cycle covers
+
+The budgets come from the cycles of the design:
+
+- The planner places the whole segment of a class in a flit at the first bulk beat of its pass, a slot
+  ahead, and the charge shows in the plan state in the cycle of the slot decision. The decision reaches
+  the pins 5 cycles later, so a line whose last word lies in that flit is on the pins 5 to 8 cycles after
+  its charge. A line that starts in the last 15 words of a flit ends in the first segment of the next
+  flit, by word 16 in beat 1. This assumes that channel 0 alone fills the flits and that every slot takes
+  the plan at its decision, as in the one-channel window. With other classes on offer the rest of a line
+  waits for the turn of its class, and a slot taken by a replay or a control flit adds 4 cycles.
+- The lane model skews the lanes by up to 4 cycles. The deskew aligns every lane with the latest one, and
+  a beat reaches the decoder 3 cycles after it is complete on the receive pins.
+- A fast flit behind a slow one gets its status 5 cycles after its last beat, but its beats leave up to
+  15 cycles late. The write queue of ``kd_rx_msgbuf`` holds at most four lines after a push, so a line
+  waits at most 4 cycles behind the lines of earlier beats.
+- ``kd_credit_report`` chooses the class from counts three cycles old, and every eighth header goes to
+  the round robin. A header less than 3 cycles after a line is freed can miss it, and so can a forced
+  round robin header that sees it. Both cannot happen in a row, because a round robin header starts the
+  count of eight again, so a line misses one header at most. This holds while channel 0 is the only class
+  with freed lines.
+
+The stage worst cases do not all fall in one line's loop, so the sum of 176 is no bound on it. The status
+and the RAM write of one line take at most 71 cycles together and not 87, because the last beat of every
+flit leaves the decoder at most 25 cycles after its last beat arrives, whether the flit is slow or waits
+behind a slow one. One line's loop is therefore bounded by 160 cycles, which is above the 150 cycles that
+8 KiB covers. That bound needs a line that ends in the next flit, a lagging flit with a full write queue,
+a forced round robin report and a two-pass status with four arbiter waits on the returning header, all in
+one loop. The test has not reached it.
+
+``make test TEST=stream_goodput`` on seeds 1 to 3 gave the following worst cases in the one-channel
+window. Every stage stayed within its budget.
+
+.. list-table:: Worst stages of the stream credit loop, seeds 1, 2 and 3
+   :header-rows: 1
+
+   * - stage
+     - worst, every seed
+     - budget
+   * - beat on the pins
+     - 10
+     - 10
+   * - decoder status
+     - 56
+     - 60
+   * - line written into the receive buffer RAM
+     - 19
+     - 27
+   * - line read, freed count, credit back at the packer
+     - 1 each
+     - 1 each
+   * - header carrying the count on the peer's pins
+     - 11
+     - 11
+   * - that header passes its check
+     - 60
+     - 65
+   * - whole loop
+     - 146 (mean 139.0 to 139.1)
+     - 150
 
 Bulk arbitration
 ----------------

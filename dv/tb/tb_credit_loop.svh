@@ -6,6 +6,7 @@ localparam int CL_CLASS = 4;
 localparam int CL_LINES = 1 << 17;
 localparam int CL_STAGES = 9;
 localparam int CL_SLOT_WORDS = 54;  // words 1 to 54 at 16 parity
+localparam int CL_LOOP_BUDGET = 150;  // 8 KiB at 54 bytes per cycle
 
 // What held the first segment of class 4 in a pass below the room of the flit
 typedef enum int {
@@ -324,7 +325,9 @@ function automatic void cl_print();
       "peer header passes its check",
       "credit back at the packer"
   };
-  string budget[CL_STAGES] = '{"", "5", "63", "2", "1", "1", "8", "63", "1"};
+  // whole loop, then the derived worst case of each stage
+  int budget[CL_STAGES] = '{CL_LOOP_BUDGET, 10, 60, 27, 1, 1, 11, 65, 1};
+  int budget_sum;
   string label[SP_KINDS] = '{
       "stream data",
       "other class data",
@@ -361,10 +364,26 @@ function automatic void cl_print();
   $display("credit loop of stream channel 0, A to B and back, %0d lines placed in the one-channel window",
            lines);
   $display("  %-40s %8s %8s %8s", "stage (cycles from the previous one)", "worst", "mean", "budget");
-  for (int k = 1; k < CL_STAGES; k++)
-    $display("  %-40s %8d %8.1f %8s", stage_name[k], worst[k], (lines > 0) ? sum[k] / lines : 0.0,
+  budget_sum = 0;
+  for (int k = 1; k < CL_STAGES; k++) begin
+    budget_sum += budget[k];
+    $display("  %-40s %8d %8.1f %8d", stage_name[k], worst[k], (lines > 0) ? sum[k] / lines : 0.0,
              budget[k]);
-  $display("  %-40s %8d %8.1f %8s", "whole loop", worst[0], (lines > 0) ? sum[0] / lines : 0.0, "150");
+  end
+  $display("  %-40s %8s %8s %8d", "sum of the stage budgets", "", "", budget_sum);
+  $display("  %-40s %8d %8.1f %8d", "whole loop", worst[0], (lines > 0) ? sum[0] / lines : 0.0,
+           budget[0]);
+
+  // BUDGET CHECKS
+  if (lines == 0)
+    kd_tb_pkg::tb_error("credit loop: no line of stream channel 0 placed in the one-channel window");
+  for (int k = 1; k < CL_STAGES; k++)
+    if (worst[k] > longint'(budget[k]))
+      kd_tb_pkg::tb_error($sformatf(
+                          "credit loop stage '%s' took %0d cycles, budget %0d", stage_name[k], worst[k], budget[k]
+                          ));
+  if (worst[0] > longint'(budget[0]))
+    kd_tb_pkg::tb_error($sformatf("credit loop took %0d cycles, budget %0d", worst[0], budget[0]));
   $display("  cycles with class 4 out of credit: %0d, with less than the four lines of a full flit: %0d, of %0d",
            cl_nocredit_cycles, cl_low_credit_cycles, cl_window_cycles);
   $display("first segment of class 4 in the %0d planner passes of the one-channel window, mean credit %0.1f lines:",
