@@ -1202,7 +1202,8 @@ the unit's RTL. The rest of the design stays RTL.
 ``kd_adapter`` sits under ``ifndef KD_NETSIM``, which ``syn/netsim.py`` defines for every netlist build. A
 netlist run leaves out:
 
-- the credit loop and slot space probes of ``tb_credit_loop.svh``, which only print,
+- the credit loop and slot space probes of ``tb_credit_loop.svh``, with the stage budget checks of
+  ``stream_goodput``,
 - the AXI drain and hold checks of ``tb_drain_check.svh`` and ``tb_hold_check.svh``, which need the internal
   ``link_down`` of each adapter (it is not the inverse of ``o_link_up`` during training and retrain),
 - the cover points sampled from wires inside the adapters, and the check there that no control flit carries

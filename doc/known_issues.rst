@@ -122,6 +122,14 @@ Weaknesses found by reasoning or probes
 
    * - item
      - reason
+   * - Worst stream credit loop of one line
+     - The stage budgets of the stream credit loop (``architecture.rst``) put the worst loop of one line at
+       160 cycles, above the 150 that 8 KiB of receive buffer covers at 54 bytes per cycle. It needs a
+       line that ends in the next flit, a flit that lags behind a slow one with a full write queue, a
+       forced round-robin credit report and a two-pass status with status arbiter waits, all in one loop.
+       ``stream_goodput`` fails when a stage or the whole loop exceeds its budget, and measured a worst
+       loop of 146 cycles (mean 139.1) on seeds 1 to 3, with 97.78% goodput with one channel. Found by
+       reasoning. A run of such loops would leave a line of credit short, and no test aims at it.
    * - WRR service bound beside a credit stall
      - A holder that waits for credit resumes its turn when the credit returns. A class that filled
        beside it, or that the first fill turn skipped while it had nothing queued, can then wait for the
