@@ -403,89 +403,65 @@ Final copy queue
 ----------------
 
 ``kd_ll_join`` queues the corrected beat 0 of every flit whose corrected header has LL and, at x8, the
-corrected beat 2 when it holds a window. The message of a queued copy (tag, length and 56 bytes) is
-written into a RAM of 32 entries (``u_fc_ram``, a ``kd_ram_1r1w``) at the address of its decoder slot and
-kind, beat 0 or window. A queue of these addresses (``u_fc_fifo``, 32 entries of 5 bits) keeps the order.
-
-A flit queues copies only in a slot that it took after the slot retired (see the next section), so every
-slot holds at most one copy of each kind. The queue thus holds at most 2 x 16 = 32 entries, and it can
-never overflow, whatever the decoder lag, the mode switches or the wait of a hidden copy. ``a_fc_no_overflow``
-checks this in every simulation, and ``a_fc_address_free`` and ``a_fc_window_address_free`` check that
-a push never finds its address taken.
-
-The joiner keeps the outcome of a copy per slot, apart from the slot table, in registers written at the
-join: whether beat 0 and the window owe a final copy, whether each is hidden, and its index. An entry
-leaves once its slot is joined, at once when it owes no copy and otherwise when the LL port starts the
-copy. The RAM is read when an entry reaches the head, and the copy is offered in the next cycle. The
-port starts a final copy at most every other cycle, so this read costs one cycle of latency on the first
-copy of a burst and no throughput.
-
-.. list-table::
-   :header-rows: 1
-
-   * - signal in ``kd_ll_join``
-     - meaning
-   * - ``fc_count``
-     - occupancy, 0 to 32
-   * - ``fc_count_peak_r``
-     - highest occupancy since reset (simulation only)
-   * - ``c_fc_one_below``
-     - cover point, occupancy of 31
-   * - ``c_fc_above_eight``
-     - cover point, occupancy above 8
-
-Rates alone do not bound the queue, which is why it is sized by slots. Without hidden copies and within
-one width the count runs as follows:
+corrected beat 2 when it holds a window. The queue has 8 entries. An entry leaves once its flit is joined,
+at once when it owes no final copy and otherwise when the LL port starts the copy. We bound its occupancy
+from the rates of both sides:
 
 - Entries come with the corrected beats, two per x8 flit at most (beat 0, and beat 2 two cycles later) and
   one per x16 flit. Flits leave the decoder at least 4 cycles apart, and each leaves between its fast-path
-  time and 15 cycles later (the lag above).
-- An entry is ready 3 cycles after beat 0 of its flit left the decoder at the latest. The CRC term comes
-  at most 2 cycles after that beat (``a_decision_ready`` of ``kd_rx_unpack``), and the outcome registers
-  follow a cycle later.
-- The LL port starts a final copy only in a cycle without a tap, without the second beat of a
-  speculative copy and without the second beat of the previous final copy. Taps come at least 4 cycles
-  apart, so a ready copy that is not hidden starts at the latest in the fourth cycle it is offered
-  (``a_final_within_four`` in ``kd_ll_port``).
+  time and 15 cycles later (the lag above). At x8 the fast-path times of consecutive flits are 8 cycles
+  apart, so the first and the last of n flits leave at least 8(n - 1) - 15 cycles apart.
+- An entry can leave 3 cycles after beat 0 of its flit left the decoder. The CRC term comes at the latest 2
+  cycles after that beat, because ``kd_rx_unpack`` reads the flit's decision then (``a_decision_ready``),
+  and the done flag of the slot follows one cycle later. The beat 2 entry is ready at the same time.
+- The LL port starts a final copy only in a cycle without a tap, without the second beat of a speculative
+  copy and without the second beat of the previous final copy. Taps come at least 4 cycles apart (beat 0
+  and beat 2 at x8), so a ready copy starts at the latest in the fourth cycle it waits
+  (``a_final_within_four`` in ``kd_ll_port``). This is the whole stall of the output side: at x8 with two
+  speculative copies per slot the output is busy in every cycle, and one final copy starts per 4 cycles.
 
-Counting the entries pushed against those that leave, as for a queue of fixed rates, gives at most 6
-entries when one is pushed at x8 (7 with the lag of 19 cycles of the earlier four-stage solver) and at
-most two at x16, because an entry is offered a cycle after it is ready and can start 3 cycles later, after
-the next flit has pushed its own (Q7 in ``design_review.rst``). The x8 count is largest after a flit that leaves the decoder 15 cycles late, when the flits queued behind it follow 4 cycles apart, each with two messages
-that owe final copies. The read of the copy RAM does not change it, because it falls in the cycle of the
-second beat of the previous final copy. Two cases break the count:
+Take a push in cycle t, and let u be the last cycle before t in which the port could have started a copy
+but no entry was ready. The queue then held only entries of a flit whose beat 0 left after u - 3, and
+there is at most one such flit.
+After u the port can start a copy within 3 cycles, and again within 4 cycles of each start, and an entry
+is ready each time, so with W = t - u at least floor((W - 1) / 4) entries leave between u and t. The
+entries pushed before t come from flits whose beat 0 left from u - 2 on:
 
-- A hidden copy first puts its poison verdict into the port's verdict queue, in a cycle without a tap,
-  and starts only once that queue is empty. The verdict queue empties only in cycles without a verdict
-  from the joiner, and we have not bounded how long a run of such verdicts can last.
-- At x16 with every flit owing a final copy, the output is busy in every cycle (a speculative copy and a
-  final copy per 4-cycle flit), so a backlog from x8 is not worked off at x16 until flits come that owe
-  no copy.
+- When t is the beat 0 of a new flit, those flits left by t - 4, so there are at most
+  floor((W - 2) / 4) + 1 of them by their spacing and floor((W + 13) / 8) + 1 by the lag. Twice the
+  smaller count less the entries that left peaks at 6, for W = 19 (7 with the lag of 19 cycles of the
+  earlier four-stage solver).
+- When t is the beat 2 of a flit, that flit adds one entry, and the counts are floor(W / 4) + 1 and
+  floor((W + 15) / 8) + 1. This case peaks at 5.
+
+So the queue holds at most 6 entries when one is pushed, and 8 entries hold the worst case with two
+entries to spare. The count is largest after a flit that leaves the decoder 15 cycles late, when the flits that
+queued behind it follow 4 cycles apart, each with two messages that owe final copies. At x16 the same
+count gives at most two entries waiting when one is pushed, because an entry can start 3 cycles after it
+is ready, after the next flit has pushed its own (Q7 in ``design_review.rst``).
+
+The count leaves out two cases. A hidden final copy first takes a new index and puts its poison verdict
+into the port's verdict queue, and starts only once that queue is empty, so it can wait longer than 4
+cycles. Its message has no speculative copy, which frees 2 output cycles, but we have not shown that these
+come in time. A run across a mode switch mixes the two spacings, and we have not worked it through.
+``a_fc_no_overflow`` of ``kd_ll_join`` checks the bound in every simulation, including these cases.
 
 Decoder slot reuse
 ~~~~~~~~~~~~~~~~~~
 
-The joiner takes slots in the order of the raw flits, so a slot is taken again 16 flits later, 64 cycles
-after its flit took it at x16 and 128 cycles at x8. A slot must retire before that: its flit joined, its
-corrected beats out and its final copies gone. With the figures above (last beat out at most 25 cycles
-after the last raw beat, beat 0 three cycles before it at both widths) the copies are ready at most 28
-cycles after the slot was taken at x16 and 32 at x8, so they have 35 and 95 cycles to leave.
+The joiner keeps the outcome of a flit in its decoder slot until the final copy leaves the queue, and the
+raw side takes slots in the order of the raw flits, so a slot is taken again 16 flits later, 64 cycles
+after its flit took it at x16 and 128 cycles at x8. Its final copies must leave before that. With the last
+corrected beat at most 25 cycles after the last raw beat, and beat 0 three cycles before it at both
+widths, the copies are ready at most 28 cycles after the slot was taken at x16 and 32 at x8, so they have
+35 and 95 cycles to leave:
 
 - x16 alone: two entries at most wait ahead, and a copy starts within 4 cycles of being offered, so it
   leaves within 13 cycles of being ready. The margin is 22 cycles.
 - x8 alone: 6 entries at most wait ahead, and the copy leaves within 29 cycles. The margin is 66 cycles.
-- Across a switch from x8 to x16, or with hidden copies, the count above gives no bound, and a backlog
-  of 6 entries at x16 with a final copy owed by every flit is not worked off. No margin can be shown.
-
-The reuse is therefore made safe in the RTL. A flit that takes a slot which has not retired (a clash) is
-marked (``clash_r``). It queues no final copy and does not write the copy outcome, so the copies of the
-earlier flit keep their RAM entries and their outcome. At its join it is refused like a flit of the
-previous link: a message with a passing CRC gets an aborted verdict (reason 3) and any other a poison
-with reason 2, none is delivered, and the window is left alone. Each such verdict counts as an LL poison.
-The flit itself is decided by ``kd_rx_order`` from its own tables, so its bulk is delivered and its ack
-and credits are taken as usual. Only its LL messages are lost. ``a_reuse_after_copy`` and
-``a_reuse_after_retire`` check that no test reaches a clash, and ``a_clash_refused`` that a clashed flit
-delivers nothing.
+- Across a switch from x8 to x16, or with hidden copies, the count above gives no bound, so no margin is
+  shown. ``a_reuse_after_copy`` and ``a_reuse_after_retire`` of ``kd_ll_join`` check the reuse in every
+  simulation (``known_issues.rst``).
 
 Latency budgets
 ---------------

@@ -836,13 +836,15 @@ cases and the saving of 4 cycles per pass. The rows below are the faults it show
 Final copy queue by decoder slots
 ---------------------------------
 
-The final copy queue of ``kd_ll_join`` now holds a beat 0 and a window entry for each decoder slot, and a
-flit that takes a slot that has not retired is refused at its join (``architecture.rst``, final copy queue
-and decoder slot reuse). The change was reviewed after its RTL by a reviewer who had no part in it and
-worked from the requirements and the description of the change in the specification, without the RTL.
-The review found the sizing by slots sound (no overflow, no RAM read meeting the write of its address) and
-recounted the x8 occupancy as 6 or 7. We read Q2 and Q3 against the RTL. The refusal path is not reached
-by any test, so the rows that rest on it are open and listed in ``known_issues.rst``.
+We built a final copy queue of ``kd_ll_join`` with a beat 0 and a window entry for each decoder slot, its
+copies in a RAM addressed by slot, and a flit that takes a slot that has not retired refused at its join,
+so that the queue could never overflow and a reused slot could never give the old outcome. A reviewer who
+had no part in it worked from the requirements and the description of the change, without the RTL. The
+review found the sizing by slots sound and recounted the x8 occupancy as 6 or 7, and showed the faults
+below. We read Q2 and Q3 against that RTL. The change was not kept, because ``ll_fc_stress`` on seed 3
+then reached 7 entries at x16 and a speculative copy took a receive index whose earlier copy still waited
+for its final copy, where the 8-entry queue passes the same seed. The rows stay as findings for the next
+attempt at the queue bound (``known_issues.rst``, final copy queue and slot reuse).
 
 .. list-table::
    :header-rows: 1
@@ -858,53 +860,47 @@ by any test, so the rows that rest on it are open and listed in ``known_issues.r
        there. A clashed flit whose LL message was corrected, or whose message was clean, loses the message
        with an aborted verdict, where the requirements promise a final copy or a commit.
      - high
-     - Open. The fix proposed is to key the copy RAM by the queue's write pointer and keep the outcome
-       with the entry, so a slot retires at its join and the corrected beat, and to bound the queue count
-       instead. Not built.
-     - None. Listed in ``known_issues.rst`` (final copy and slot reuse)
+     - The change was not kept. The fix proposed is to key the copy RAM by the queue's write pointer, keep
+       the outcome with the entry, and bound the queue count instead.
+     - None
    * - Q2
      - A clashed flit that cleared the joined state of its slot would leave the queued copy of the earlier
        flit waiting at the head for the clashed flit's join, and stop the queue.
      - high
-     - None needed in the RTL. The head waits on ``copy_done_r``, which is written at the join of a flit
-       that did not clash and cleared only when a flit takes the slot without a clash, so a clashed flit
-       never touches it.
-     - Read from ``kd_ll_join.sv``. No test forces a clash
+     - Not a fault of the change as built: the head waited on a copy outcome that only a flit without a
+       clash wrote or cleared.
+     - Read from the RTL of the change
    * - Q3
      - If a slot retired on the state of its latest flit alone, a second flit could take a slot whose copy
        from two flits before still waits, and overwrite that copy's RAM entry and outcome.
      - medium
-     - None needed in the RTL. ``fc_held_r`` and ``fc_held2_r`` are set at the push of each kind and
-       cleared at its pop, one flag per RAM address, and a slot with either flag set clashes.
-       ``a_fc_address_free`` and ``a_fc_window_address_free`` check every push.
-     - Read from ``kd_ll_join.sv``; both assertions in every simulation
+     - Not a fault of the change as built: a held flag per RAM address, set at the push and cleared at the
+       pop, made such a slot clash.
+     - Read from the RTL of the change
    * - Q4
      - Sized by slots, the queue no longer fails at 9 entries, so a fault of the LL port that slows final
-       copies passes every test until copies wait long enough to clash. A clash counts as an ordinary LL
-       poison, and the refusal path cannot run in a passing test because ``a_reuse_after_copy`` fires.
+       copies passes every test until copies wait long enough to clash, and the refusal path cannot run in
+       a passing test.
      - medium
-     - Open. ``c_fc_above_eight`` records an occupancy above the counted bound. A bound on the wait of a
-       final copy, a clash counter of its own and a test that forces a clash are not built.
-     - ``ll_fc_stress`` and ``ll_fc_stress_x8`` print the peak occupancy (6 at most). Listed in
-       ``known_issues.rst``
+     - The 8-entry queue is kept, and ``a_fc_no_overflow`` fires at 9. A bound on the wait of a final copy
+       is not built.
+     - ``ll_fc_stress`` and ``ll_fc_stress_x8`` (peak occupancy printed)
    * - Q5
-     - The refusal does not state the verdict of the window copy and of a hidden message of a clashed flit,
-       so one of them could get no verdict or an index that a queued copy still holds.
+     - The refusal did not state the verdict of the window copy and of a hidden message of a clashed flit.
      - medium
-     - Open, with Q1. ``a_clash_refused`` checks only that a clashed flit delivers nothing.
+     - Moot with the change not kept.
      - None
    * - Q6
      - The start rule of the LL port lets a final copy start in the cycle before a tap, so its second beat
        meets the first beat of the next speculative copy.
      - low
-     - Open. Whether the port can start a copy there was not checked against ``kd_ll_port.sv``.
-       ``ll_cut``, ``ll_cut_x8`` and ``ll_fc_stress`` measure the LL latency and every verdict with final
-       copies in flight and have not shown it.
+     - Open. Whether ``kd_ll_port`` can start a copy there was not checked. ``ll_cut``, ``ll_cut_x8`` and
+       ``ll_fc_stress`` measure the LL latency and every verdict with final copies in flight and have not
+       shown it.
      - None directed
    * - Q7
-     - The count of the specification gives at most one entry waiting at x16, but an entry offered a
-       cycle after it is ready and started up to 3 cycles later overlaps the next push, so two can wait.
+     - The count gave at most one entry waiting at x16, but an entry offered a cycle after it is ready and
+       started up to 3 cycles later overlaps the next push, so two can wait.
      - low
-     - The specification no longer states one entry at x16. ``ll_fc_stress`` measured a peak of 5 at x16
-       with hidden copies and switches between 16 and 8 parity.
+     - The count in ``architecture.rst`` now gives two at x16.
      - ``ll_fc_stress`` (peak printed)

@@ -16,16 +16,6 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - ``ll_fc_stress.s3``
-     - At x16 with LL from both sides in every cycle, aimed faults in half the flits with a message and
-       switches between 16 and 8 parity, the final copy queue of A reached 7 entries, and a speculative
-       copy took receive index 3 while the final copy of the earlier copy with index 3 still waited. The
-       LL output carries a speculative and a final copy in every 4-cycle flit when every flit owes a final
-       copy, so a backlog is not worked off, and a copy that waits more than 16 flits meets its index
-       again. The verdict and the final copy of that index are then ambiguous at the ports. The test
-       passes on seeds 1 and 2 (peaks 5 and 6), and seed 3 passed on the earlier RTL, before the shorter
-       decoder slow path and the slot-sized final copy queue. Which of the two changes exposes it is not
-       yet known. Not fixed.
    * - Service bound of 8 slots
      - A ready class is placed within 2 + S slots (``interface.rst``), not within 8. ``link_tx_wrr_bound``
        measures 24 slots for class 0 joining class 1 at weight 15, 15 with eight classes at the reset
@@ -171,27 +161,22 @@ Weaknesses found by reasoning or probes
        ``kd_adapter`` check that the receive path has drained and is idle by then. ``e2e_basic``,
        ``down_storm``, ``down_storm.d32``, ``retrain_replay_ll``, ``ll_in_replayed_flit`` and
        ``fec16_storm`` pass on seed 1 with both assertions (``make test``).
-   * - Final copy and slot reuse
-     - The final copy queue of ``kd_ll_join`` holds one copy of each kind per decoder slot and cannot
-       overflow (``architecture.rst``, final copy queue). The margin between a slot's last final copy and
-       the next flit in that slot is shown only within one width and without hidden copies (22 cycles at
-       x16, 66 at x8). Across a switch from x8 to x16, and for a hidden copy that waits for the verdict
-       queue of the LL port, no margin is shown. A flit that takes a slot before it retired is refused at
-       its join, and its LL messages are lost with an aborted or bad verdict. ``a_reuse_after_copy`` and
-       ``a_reuse_after_retire`` fire on such a clash in every simulation. They did not fire in the nine
-       joiner tests of ``link_rx`` on seeds 1 to 3, nor in ``ll_cut.req``, ``fec16_storm.req``,
-       ``ll_cut_x8``, ``ll_slot_slip``, ``ll_slot_slip_x8``, ``ll_in_replayed_flit``,
-       ``ll_control_slots_x8`` and ``retrain_replay_ll_x8`` on seed 1, where the final copy queue held
-       at most 5 entries. ``ll_fc_stress_x8`` (LL in both positions, aimed faults that give final copies
-       and hidden messages, slow flits ahead of fast ones, FEC switches) reads the occupancy through a
-       probe and found a peak of 5 or 6 entries on seeds 1 to 5, and ``ll_fc_stress`` 2 at x16, so the
-       cover point ``c_fc_one_below`` of the 32 entries is not hit. No test or proof drives a clash, so
-       the refusal path has not run. The review of the change (Q1, Q4 to Q6 in ``design_review.rst``)
-       found that a clash, possible where no margin is shown, loses a corrected or clean LL message with
-       an aborted verdict where the requirements promise a final copy or a commit, that the slot-sized
-       queue no longer fails on a slow LL port, that the verdicts of the window and hidden messages of a
-       clashed flit are not stated, and that the start rule of the LL port may let a final copy start in
-       the cycle before a tap. None of these is fixed.
+   * - Final copy queue and slot reuse
+     - The final copy queue of ``kd_ll_join`` has 8 entries, and the count from the rates in
+       ``architecture.rst`` gives at most 6 when one is pushed. The count leaves out hidden final copies,
+       which wait for their poison verdict and can start later than 4 cycles after they are offered, and
+       runs across a mode switch. The joiner keeps a flit's outcome in its decoder slot until the final
+       copy leaves, and the margin before the slot is taken again is shown only within one width and
+       without hidden copies (22 cycles at x16, 66 at x8). An overflow loses a final copy, and a slot
+       taken too early gives the new flit the old outcome. ``a_fc_no_overflow``, ``a_reuse_after_copy``
+       and ``a_reuse_after_retire`` check both in every simulation and have not fired. ``ll_fc_stress``
+       and ``ll_fc_stress_x8`` (LL in both positions, aimed faults that give final copies and hidden
+       messages, slow flits ahead of fast ones, FEC switches) read the occupancy through a probe and print
+       its peak. A queue sized by decoder slots, with a flit that takes an unretired slot refused at its
+       join, was built and reviewed (Q1 to Q7 in ``design_review.rst``) and not kept: with it
+       ``ll_fc_stress`` on seed 3 reached 7 entries at x16 and a speculative copy took a receive index
+       whose earlier copy still waited for its final copy, which the present queue does not show on that
+       seed.
    * - Status rule without a proof
      - The status rule of the decoder (``architecture.rst``) leaves one of the two cycles after a two-pass
        status free and so bounds every CRC term by 4 cycles. The in-order flit decisions of

@@ -512,9 +512,8 @@ endtask
 // of runs of fast ones, and the FEC mode is switched between 16 and 8 parity under traffic. Every
 // error is correctable. The first half runs at a moderate rate with room for spurious LL bits, the
 // second with LL in every cycle and faults in half the flits. The probe gives the peak occupancy of
-// the final copy queue of each joiner in each half. The queue holds a beat 0 and a window copy for each
-// of the 16 decoder slots.
-localparam int FC_ENTRIES = 32;
+// the final copy queue of each joiner in each half.
+localparam int FC_ENTRIES = 8;
 
 function void fc_stress_rates(bit x8, bit hard);
   set_ll_rate(hard ? 100 : (x8 ? 25 : 50));

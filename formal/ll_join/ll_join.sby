@@ -22,10 +22,10 @@ cover: smtbmc yices
 cover_x8: smtbmc yices
 
 [script]
-bmc: read_slang -D FORMAL -G X8=0 kd_pkg.sv kd_fifo.sv kd_ram_1r1w.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
-cover: read_slang -D FORMAL -G X8=0 kd_pkg.sv kd_fifo.sv kd_ram_1r1w.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
-bmc_x8: read_slang -D FORMAL -G X8=1 kd_pkg.sv kd_fifo.sv kd_ram_1r1w.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
-cover_x8: read_slang -D FORMAL -G X8=1 kd_pkg.sv kd_fifo.sv kd_ram_1r1w.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
+bmc: read_slang -D FORMAL -G X8=0 kd_pkg.sv kd_fifo.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
+cover: read_slang -D FORMAL -G X8=0 kd_pkg.sv kd_fifo.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
+bmc_x8: read_slang -D FORMAL -G X8=1 kd_pkg.sv kd_fifo.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
+cover_x8: read_slang -D FORMAL -G X8=1 kd_pkg.sv kd_fifo.sv kd_ll_join.sv kd_fv_ll_join.sv --top kd_fv_ll_join
 prep -top kd_fv_ll_join
 bmc: chformal -assert -remove kd_fv_ll_join/a_final_index
 cover: chformal -cover -remove kd_fv_ll_join/c_window_*
@@ -34,6 +34,5 @@ cover_x8: chformal -cover -remove kd_fv_ll_join/c_* kd_fv_ll_join/c_window_* %d
 [files]
 ../../rtl/pkg/kd_pkg.sv
 ../../rtl/common/kd_fifo.sv
-../../rtl/common/kd_ram_1r1w.sv
 ../../rtl/link_rx/kd_ll_join.sv
 kd_fv_ll_join.sv

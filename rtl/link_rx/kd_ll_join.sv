@@ -79,19 +79,13 @@ module kd_ll_join
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(FLIT_BEATS - 1);
-  localparam int unsigned FC_DATA_W = LL_TAG_W + LL_LEN_W + LL_W;
+  localparam int unsigned FC_W = RX_SLOT_W + 1 + LL_TAG_W + LL_LEN_W + LL_W;
   localparam int unsigned WIN_FIRST_BYTE = SPLIT_WORD * 4;
   localparam int unsigned WIN_LAST_BYTE = WIN_FIRST_BYTE + BEAT_BYTES - 1;
-  localparam int unsigned FC_DEPTH = 2 * RX_SLOTS;  // a beat 0 and a window copy per slot
+  localparam int unsigned FC_DEPTH = 8;
   localparam int unsigned WINDOW_IDX_W = $clog2(LL_WINDOW);
 
   typedef logic [RX_SLOT_W-1:0] slot_t;
-
-  // Final copy address, also its place in the copy RAM
-  typedef struct packed {
-    slot_t slot;
-    logic  win;
-  } fc_addr_t;
 
   // Header bits [2:0]
   typedef struct packed {
@@ -113,13 +107,14 @@ module kd_ll_join
   hdr_low_t raw_hdr_r[RX_SLOTS];
   hdr_low_t hdr_r[RX_SLOTS];  // corrected
   kd_ll_num_t number_r[RX_SLOTS];  // raw from beat 0, corrected at the status
+  logic [RX_SLOTS-1:0] refused_r;  // repeat or stale, final copy dropped
   logic [RX_SLOTS-1:0] stale_r;  // flit of the previous link, not joined at link-up
-  logic [RX_SLOTS-1:0] clash_r;  // taken while an earlier flit of the slot still held it
   // LL window of an x8 flit: raw words 32 and 33, corrected at the status
   logic [RX_SLOTS-1:0] x8_r;
   logic [63:0] win_r[RX_SLOTS];
   kd_ll_meta_t ll2_r[RX_SLOTS];
   logic [RX_SLOTS-1:0] win_touched_r;  // a correction in byte 0 or in beat 2
+  logic [RX_SLOTS-1:0] refused2_r;
   logic meta2_due_r;
   slot_t meta2_slot_r;
 
@@ -134,7 +129,6 @@ module kd_ll_join
   logic [RX_SLOTS-1:0] retire;
   logic [RX_SLOTS-1:0] joining;
   logic cut;
-  logic slot_busy;  // the slot being taken is not retired
 
   // Delivered message numbers: the highest, and a map of it and the 31 below
   typedef struct packed {
@@ -166,7 +160,6 @@ module kd_ll_join
     hdr_low_t hdr;
     kd_ll_num_t number;
     logic stale;
-    logic clash;
     logic x8;
     logic [63:0] win;
     kd_ll_meta_t ll2;
@@ -191,7 +184,6 @@ module kd_ll_join
   kd_ll_num_t join_number;
   logic join_repeat;
   logic join_stale;
-  logic join_barred;  // stale or clashed, never delivered
   logic join_deliver;
   kd_llv_reason_e join_reason;
   logic [7:0] status_hdr_flip;
@@ -231,33 +223,18 @@ module kd_ll_join
   logic fc_push0;
   logic fc_push2;
   kd_seg_hdr_t beat_win_hdr;
-  fc_addr_t fc_push_addr;
-  logic [FC_DATA_W-1:0] fc_push_data;
-  fc_addr_t fc_head;
-  logic [FC_DATA_W-1:0] fc_head_data;
+  logic [FC_W-1:0] fc_push_data;
+  logic [FC_W-1:0] fc_head;
   logic fc_full;
   logic fc_empty;
   // verilator lint_off UNUSEDSIGNAL
-  // Occupancy feeds only the assertions and cover points
-  logic [$clog2(FC_DEPTH+1)-1:0] fc_count;
+  logic [$clog2(FC_DEPTH+1)-1:0] fc_count;  // occupancy is not needed
   // verilator lint_on UNUSEDSIGNAL
   slot_t fc_head_slot;
-  logic fc_head_win;
   logic fc_head_ready;
-  logic fc_read;
-  logic fc_loaded_r;  // the copy RAM read port holds the head entry
   logic fc_wanted;
   logic fc_pop;
   logic fc_hidden_taken;
-
-  // Copy outcome per slot, kept apart from the table so that a clashed flit cannot overwrite it
-  logic [RX_SLOTS-1:0] copy_done_r;
-  logic [RX_SLOTS-1:0] copy_want_r;
-  logic [RX_SLOTS-1:0] copy_want2_r;
-  logic [RX_SLOTS-1:0] copy_hidden_r;
-  logic [RX_SLOTS-1:0] copy_hidden2_r;
-  logic [LL_IDX_W-1:0] copy_index_r[RX_SLOTS];
-  logic [LL_IDX_W-1:0] copy_index2_r[RX_SLOTS];
 
   // RAW FLIT SLOTS
   // The decoder gives complete flits consecutive slots, so counting complete raw
@@ -303,7 +280,6 @@ module kd_ll_join
     entry.hdr         = hdr_r[slot];
     entry.number      = number_r[slot];
     entry.stale       = stale_r[slot];
-    entry.clash       = clash_r[slot];
     entry.x8          = x8_r[slot];
     entry.win         = win_r[slot];
     entry.ll2         = ll2_r[slot];
@@ -398,12 +374,11 @@ module kd_ll_join
   assign join_number = join_entry_r.number;
   assign join_repeat = join_has_ll && window_holds(window_r, join_number);
   assign join_stale = join_entry_r.stale;
-  assign join_barred = join_stale || join_entry_r.clash;
-  assign join_deliver = join_valid && join_pass && join_has_ll && !join_repeat && !join_barred;
+  assign join_deliver = join_valid && join_pass && join_has_ll && !join_repeat && !join_stale;
 
   always_comb begin
     if (!join_pass) join_reason = LLV_BAD;
-    else if (join_repeat || join_barred) join_reason = LLV_ABORTED;
+    else if (join_repeat || join_stale) join_reason = LLV_ABORTED;
     else if (join_touched) join_reason = LLV_CORRECTED;
     else join_reason = LLV_COMMIT;
   end
@@ -423,11 +398,11 @@ module kd_ll_join
       (join_win_desc.length <= LL_LEN_W'(LL_BYTES));
   assign join_number2 = join_win_desc.number;
   assign join_repeat2 = join_has_win && window_holds(window_mid, join_number2);
-  assign join_deliver2 = join_valid && join_pass && join_has_win && !join_repeat2 && !join_barred;
+  assign join_deliver2 = join_valid && join_pass && join_has_win && !join_repeat2 && !join_stale;
 
   always_comb begin
     if (!join_pass) join_reason2 = LLV_BAD;
-    else if (join_repeat2 || join_barred) join_reason2 = LLV_ABORTED;
+    else if (join_repeat2 || join_stale) join_reason2 = LLV_ABORTED;
     else if (join_entry_r.win_touched) join_reason2 = LLV_CORRECTED;
     else join_reason2 = LLV_COMMIT;
   end
@@ -469,7 +444,11 @@ module kd_ll_join
     end
     if (raw_take && (i_raw_idx == BEAT_IDX_W'(WIN_BEAT))) win_r[raw_slot_r] <= i_raw_low;
     if (meta2_due_r) ll2_r[meta2_slot_r] <= i_ll_meta2;
-    if (join_valid) pass_r[join_slot] <= join_pass;
+    if (join_valid) begin
+      pass_r[join_slot]    <= join_pass;
+      refused_r[join_slot]  <= join_repeat || join_stale;
+      refused2_r[join_slot] <= join_repeat2 || join_stale;
+    end
     if (i_status_valid) begin
       hdr_r[i_status.slot]         <= status_hdr;
       win_r[i_status.slot]         <= win_r[i_status.slot] ^ status_win_flip;
@@ -510,32 +489,25 @@ module kd_ll_join
   // or is dropped.
   // Corrected beat 2 of an x8 flit with a window is queued the same way, after the beat 0 of its
   // flit. The corrected type of the flit is in the table by then.
-  // A slot holds at most one copy of each kind, because a flit that takes a slot still holding a copy
-  // pushes none. The queue therefore cannot overflow at 2 * RX_SLOTS entries, and the copy RAM is
-  // addressed by slot and kind.
   assign beat_hdr = kd_hdr_t'(i_beat[31:0]);
   assign beat_win_hdr = kd_seg_hdr_t'(i_beat[31:0]);
   assign beat_desc = kd_ll_desc_t'(i_beat[63:32]);
-  assign fc_push0 = i_beat_valid && (i_beat_idx == '0) && beat_hdr.ll && (beat_hdr.ftype != FT_CONTROL) &&
-      !clash_r[i_beat_slot];
+  assign fc_push0 = i_beat_valid && (i_beat_idx == '0) && beat_hdr.ll && (beat_hdr.ftype != FT_CONTROL);
   assign fc_push2 = i_beat_valid && (i_beat_idx == BEAT_IDX_W'(WIN_BEAT)) && x8_r[i_beat_slot] &&
       (hdr_r[i_beat_slot].ftype != FT_PAYLOAD) && (beat_win_hdr == LL_WIN_HDR) &&
-      (beat_desc.rsvd == '0) && (beat_desc.length != '0) && (beat_desc.length <= LL_LEN_W'(LL_BYTES)) &&
-      !clash_r[i_beat_slot];
+      (beat_desc.rsvd == '0) && (beat_desc.length != '0) && (beat_desc.length <= LL_LEN_W'(LL_BYTES));
   assign fc_push = fc_push0 || fc_push2;
-  assign fc_push_addr = '{slot: i_beat_slot, win: fc_push2};
-  assign fc_push_data = {beat_desc.tag, beat_desc.length, i_beat[64+:LL_W]};
+  assign fc_push_data = {i_beat_slot, fc_push2, beat_desc.tag, beat_desc.length, i_beat[64+:LL_W]};
 
-  // Copy order
   kd_fifo #(
-      .WIDTH($bits(fc_addr_t)),
+      .WIDTH(FC_W),
       .DEPTH(FC_DEPTH)
   ) u_fc_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_push (fc_push),
-      .i_data (fc_push_addr),
+      .i_data (fc_push_data),
       .o_full (fc_full),
       .i_pop  (fc_pop),
       .o_data (fc_head),
@@ -543,71 +515,22 @@ module kd_ll_join
       .o_count(fc_count)
   );
 
-  // Copy data
-  // An entry is read a cycle after it is written at the earliest, because it reaches the head of the
-  // order queue a cycle after its push.
-  assign fc_read = !fc_empty && !fc_loaded_r;
+  logic fc_head_win;
 
-  kd_ram_1r1w #(
-      .DEPTH(FC_DEPTH),
-      .WIDTH(FC_DATA_W)
-  ) u_fc_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (fc_push),
-      .i_wr_addr(fc_push_addr),
-      .i_wr_data(fc_push_data),
-      .i_rd_en  (fc_read),
-      .i_rd_addr(fc_head),
-      .o_rd_data(fc_head_data)
-  );
+  assign fc_head_slot = fc_head[FC_W-1-:RX_SLOT_W];
+  assign fc_head_win = fc_head[FC_W-1-RX_SLOT_W];
+  assign fc_head_ready = !fc_empty && done_r[fc_head_slot];
+  assign fc_wanted = pass_r[fc_head_slot] && (fc_head_win ?
+      (win_touched_r[fc_head_slot] && !refused2_r[fc_head_slot]) :
+      (touched_r[fc_head_slot] && !refused_r[fc_head_slot]));
+  assign fc_pop = fc_head_ready && (!fc_wanted || i_fc_ready);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fc_loaded_r <= 1'b0;
-    end else begin
-      if (fc_pop) fc_loaded_r <= 1'b0;
-      else if (fc_read) fc_loaded_r <= 1'b1;
-    end
-  end
-
-  // Copy outcome, written at the join
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_done_r  <= '0;
-      copy_want_r  <= '0;
-      copy_want2_r <= '0;
-    end else begin
-      if (alloc && !slot_busy) copy_done_r[raw_slot_r] <= 1'b0;
-      if (join_valid && !join_entry_r.clash) begin
-        copy_done_r[join_slot]  <= 1'b1;
-        copy_want_r[join_slot]  <= join_pass && join_touched && !join_repeat && !join_barred;
-        copy_want2_r[join_slot] <= join_pass && join_entry_r.win_touched && !join_repeat2 && !join_barred;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (join_valid && !join_entry_r.clash) begin
-      copy_hidden_r[join_slot]  <= !join_ll.emitted;
-      copy_index_r[join_slot]   <= join_ll.index;
-      copy_hidden2_r[join_slot] <= !join_ll2.emitted;
-      copy_index2_r[join_slot]  <= join_ll2.index;
-    end
-  end
-
-  // Queue head
-  assign fc_head_slot = fc_head.slot;
-  assign fc_head_win = fc_head.win;
-  assign fc_head_ready = !fc_empty && copy_done_r[fc_head_slot];
-  assign fc_wanted = fc_head_win ? copy_want2_r[fc_head_slot] : copy_want_r[fc_head_slot];
-  assign fc_pop = fc_head_ready && (!fc_wanted || (fc_loaded_r && i_fc_ready));
-
-  assign o_fc_valid = fc_head_ready && fc_wanted && fc_loaded_r;
-  assign o_fc_hidden = fc_head_win ? copy_hidden2_r[fc_head_slot] : copy_hidden_r[fc_head_slot];
-  assign o_fc_index = fc_head_win ? copy_index2_r[fc_head_slot] : copy_index_r[fc_head_slot];
-  assign o_fc_tag = fc_head_data[LL_LEN_W+LL_W+:LL_TAG_W];
-  assign o_fc_len = fc_head_data[LL_W+:LL_LEN_W];
-  assign o_fc_data = fc_head_data[LL_W-1:0];
+  assign o_fc_valid = fc_head_ready && fc_wanted;
+  assign o_fc_hidden = fc_head_win ? !ll2_r[fc_head_slot].emitted : !ll_r[fc_head_slot].emitted;
+  assign o_fc_index = fc_head_win ? ll2_r[fc_head_slot].index : ll_r[fc_head_slot].index;
+  assign o_fc_tag = fc_head[LL_LEN_W+LL_W+:LL_TAG_W];
+  assign o_fc_len = fc_head[LL_W+:LL_LEN_W];
+  assign o_fc_data = fc_head[LL_W-1:0];
 
   // EVENTS
   // A hidden message's poison verdict is issued by the LL port; it is counted
@@ -654,21 +577,6 @@ module kd_ll_join
   // A flit read at x8 keeps its four beats through the decoder and is retired after its beat 2. A short
   // idle flit at x16 has no beat 2.
   assign retire = live_r & done_r & beat0_out_r & (beat2_out_r | ~x8_r) & ~fc_held_r & ~fc_held2_r;
-
-  // SLOT CLASH
-  // A flit that takes a slot whose earlier flit has not retired is refused at its join and queues no
-  // copy, so the earlier copies keep their slot and their outcome. The held flags are checked apart
-  // from the live flag because a cut flit clears the live flag of a slot whose copies may still wait.
-  assign slot_busy = (live_r[raw_slot_r] && !retire[raw_slot_r]) || fc_held_r[raw_slot_r] ||
-      fc_held2_r[raw_slot_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clash_r <= '0;
-    end else if (alloc) begin
-      clash_r[raw_slot_r] <= slot_busy;
-    end
-  end
 
   always_comb begin
     live_nxt = live_r & ~retire;
@@ -772,8 +680,8 @@ module kd_ll_join
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc |-> (!status_seen_r[raw_slot_r] || done_r[raw_slot_r]));
-  // A slot is taken again only after it retires, at the latest in the cycle of the reuse. A clash is
-  // handled, but it costs the LL messages of the new flit, so the tests must never reach it.
+  // The outcome of a slot is read until its final copy leaves, so the copy must be gone, and the
+  // whole slot retired at the latest in this cycle, before the next flit takes the slot
   a_reuse_after_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc |-> !fc_held_r[raw_slot_r] && !fc_held2_r[raw_slot_r]);
@@ -782,28 +690,6 @@ module kd_ll_join
       alloc |-> !live_r[raw_slot_r] || retire[raw_slot_r]);
   a_fc_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_push |-> !fc_full);
-  // Every queued copy owns its RAM address
-  a_fc_address_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_push0 |-> !fc_held_r[i_beat_slot]);
-  a_fc_window_address_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fc_push2 |-> !fc_held2_r[i_beat_slot]);
-  a_fc_head_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !fc_empty |-> (fc_head_win ? fc_held2_r[fc_head_slot] : fc_held_r[fc_head_slot]));
-  // A clashed flit is never delivered
-  a_clash_refused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (join_valid && join_entry_r.clash) |-> !join_deliver && !join_deliver2);
-  // Peak occupancy of the final copy queue, for probes
-  logic [$clog2(FC_DEPTH+1)-1:0] fc_count_peak_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fc_count_peak_r <= '0;
-    else if (fc_count > fc_count_peak_r) fc_count_peak_r <= fc_count;
-  end
-  c_fc_one_below :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) fc_count == ($bits(fc_count))'(FC_DEPTH - 1));
-  c_fc_above_eight :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) fc_count > ($bits(fc_count))'(8));
   a_fc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_fc_valid && !i_fc_ready) |=> (o_fc_valid && $stable(
