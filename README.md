@@ -77,7 +77,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | LL verdict after the last beat at x8, no errors, beat 0 and window copies | 10 cycles | 10 | `make test TEST=ll_cut_x8` (seeds 1 to 10) |
 | LL verdict after the last beat, at most two errors per codeword | 10 cycles | 10 | `make test TEST=fec16_storm.req` (seed 3, `PHY_DLY=32`) |
 | LL latency through the control slots of eight FEC switches, x16 and x8, bulk saturated | 13 and 14 cycles | 14 | `make test TEST=ll_control_slots` and `TEST=ll_control_slots_x8` (seeds 1 to 3) |
-| LL verdict after the last beat, any correctable pattern | 24 cycles | 40 | `make test TEST=fec16_storm.req` |
+| LL verdict after the last beat, any correctable pattern | 20 cycles | 40 | `make test TEST=fec16_storm.req` |
 | longest gap without payload in a mode or width switch | 48 cycles | 256 | `make test TEST=mode_walk.req` (seed 5) |
 | longest gap without payload after an injected error, same run | 184 cycles | `REPLAY_TIMEOUT` + 32 | `make test TEST=mode_walk.req` |
 | stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 97.78% (97.78% on seeds 2 and 3) | 97% | `make test TEST=stream_goodput` |
@@ -116,7 +116,7 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | LL messages in flits read twice whole (16 whole-slot slips, payload and idle) not delivered exactly once | 0 of 8,974 | 0 | `make test TEST=ll_slot_slip` |
 | fresh LL messages in replayed flits aborted as repeats | 0 (287 committed) | 0 | `make test TEST=ll_in_replayed_flit` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
-| peak occupancy of the final copy queue of the LL joiner under LL stress with aimed faults and FEC switches, x8 and x16 | 6 and 2 of 8 entries (seeds 1 to 5; x8 fails its own spurious-copy check, `known_issues.rst`) | none stated (7 derived in `architecture.rst`) | `make test TEST=ll_fc_stress_x8` and `TEST=ll_fc_stress` |
+| peak occupancy of the final copy queue of the LL joiner under LL stress with aimed faults and FEC switches, x8 and x16 | 5 and 2 of 8 entries (4 and 2 on one of seeds 1 to 3) | none stated (6 derived in `architecture.rst`) | `make test TEST=ll_fc_stress_x8` and `TEST=ll_fc_stress` |
 | RTL line and branch coverage over the passing tests | 99.4% (4,303 of 4,327) and 98.3% (15,360 of 15,633), commit b188e6e | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
 | mutants killed, proved equivalent, waived, open (30 rows) | 23, 6, 1, 0 (commit b188e6e) | all killed or proved, at most 2 waived | `make mutants` |
@@ -143,7 +143,10 @@ synthesized alone once missed by 55.3 ps on paths from its `i_abort` input; the 
 decision a cycle late. On commit 170c83e, with the LL window at x8, it missed by 24.3 ps on paths from
 its `i_ll_valid` input into three class queues. The queues now get the take count ahead of a separate
 take enable, and on commit 5816c03 the unit meets timing with +262.5 ps, and with +262.5 ps again on
-commit ef98b89, which adds the fill turn of the WRR (228,811 cells). `kd_link_rx` on commit 170c83e
+commit ef98b89, which adds the fill turn of the WRR (228,811 cells). On commit 1244f16, whose offers count
+the credit that arrives after the queue state is registered, it meets timing with +140.5 ps (245,698
+cells), on a path from the `i_cls_line` input into the falling-edge write data of a class queue (8 levels),
+and the worst endpoint of the packer has +345.1 ps. `kd_link_rx` on commit 170c83e
 meets timing with +5.2 ps, and with +135.8 ps on commit 7e733b2, where the LL joiner reads its slot
 tables a cycle ahead. `kd_lane` was not repeated after the
 change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole design was synthesized on
@@ -158,19 +161,21 @@ which the early slot table read of the LL joiner fixed. Its area per module and 
 170c83e and +7.6 ps on commit 45a2fe0, which holds back a status for a cycle after a two-pass status. Both
 worst paths run from a log register of fast path 1 to the short flit mask of the flit buffer (37 and 36
 levels). In the two timing reports the part after the fast path output takes 960.1 and 958.7 ps, so the
-loss lies in the mapping of the fast path itself, whose RTL did not change.
+loss lies in the mapping of the fast path itself, whose RTL did not change. With the three-stage solver
+(commit baa2b31) it gives +33.7 ps and 205,823 cells, on the same kind of path (36 levels), and the worst
+endpoints of `u_bm`, `u_chien` and `u_forney` have +478.9, +816.8 and +394.5 ps.
 
 | unit | cells before | cells now | worst setup slack now |
 | --- | --- | --- | --- |
 | `kd_tx_msgq` (one class queue) | 67,116 | 15,613 and 16 `fakeregfile_32x46` | +353 ps |
 | `kd_crc_fix` | 44,566 | 26,029 | +477 ps |
 | `kd_axi_bridge` | 145,263 | 79,652 | +346 ps |
-| `kd_link_tx` | 216,193 (-24.3 ps, `i_ll_valid` paths, commit 170c83e) | 228,811 and 144 register files (commit ef98b89, with the fill turn) | +262.5 ps |
+| `kd_link_tx` | 228,811 and 144 register files (+262.5 ps, commit ef98b89, with the fill turn) | 245,698 (commit 1244f16, offers with the credit that arrived) | +140.5 ps |
 | `kd_flit_packer` | 94,379 (-498 ps) | 91,156 (commit 446e3a5, own logic split into `kd_pack_slot` and `kd_pack_assembly`; 88,437 with +223.2 ps on commit ef3311b, before the split) | +310.2 ps |
 | `kd_rx_msgbuf` (one class buffer, 128 lines) | 34,397 | 25,387 and 9 register files (output stage in the RAM read register, lines planned in `kd_rx_unpack`, which grew from 28,963 to 34,710 cells) | +710.7 ps |
 | `kd_stream` | 15,728 | 16,185 | +370 ps |
 | `kd_ll_port` | 6,823 | 7,106 | +322 ps |
-| `kd_rs_dec` | 208,160 and 14 register files (+448 ps, earlier RTL) | 208,942 and 14 register files (commit 45a2fe0) | +7.6 ps |
+| `kd_rs_dec` | 208,942 and 14 register files (+7.6 ps, commit 45a2fe0) | 205,823 (commit baa2b31, three-stage solver) | +33.7 ps |
 | `kd_link_rx` | 403,196 (+502.5 ps) | 379,999 and 78 register files (commit 7e733b2, LL joiner tables read a cycle ahead; 377,202 with +5.2 ps on commit 170c83e) | +135.8 ps |
 | `kd_tx_fec` | | 39,828 | +141 ps |
 | `kd_lane` | | 61,260 | +591 ps |
@@ -195,7 +200,7 @@ slack:
 | `kd_crc_rx` (with `kd_crc32_beat`) | +403.7 / +923.6 ps | +26.3 / +13.8 ps | 170c83e |
 | `kd_rs_syndrome` | +728.7 / +1,082.5 ps | +41.5 / +17.6 ps | 170c83e |
 | `kd_deskew` | +651.3 / +1,211.7 ps | +13.9 / +6.9 ps | f684096 (second attempt, RTL of 170c83e) |
-| `kd_retry` | +347.1 / +345.2 ps | +57.9 / +7.8 ps | c7d15cd (fourth attempt, falling-edge register file write port) |
+| `kd_retry` | +352.7 / +348.3 ps | +66.7 / +28.9 ps | f42071e (every write enable on the rising edge; passed before on c7d15cd) |
 | `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (`kd_ll_port` and `kd_fifo` of 1d72e96) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
