@@ -1430,8 +1430,8 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - whole
      - 6,688
      - 2,286
-     - pass on commit 376249f (``kd_ll_port`` of 1d72e96), not run on
-       170c83e
+     - pass on commit f42071e (with the LL window at x8); passed
+       before on 376249f
    * - ``kd_train``
      - whole
      - 11,512
@@ -1485,7 +1485,9 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_axi_bridge``
      - 28,261
      - 2,873
-     - not run
+     - not finished on commit f42071e: the kernel ended detailed
+       routing twice for lack of memory (+49.2 ps after global
+       routing)
    * - ``kd_axi_sub``
      - ``kd_axi_bridge``
      - 51,715
@@ -1500,10 +1502,10 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_link_tx``
      - 4,575 (16 register files)
      - 1,139
-     - pass on commit c7d15cd (fourth attempt, hold repair
-       aims at 40 ps); the earlier three failed hold (below).
-       The write enable launches on the rising edge since
-       commit 5267e2e, which has not been laid out
+     - pass on commit f42071e, with every write enable on the
+       rising edge; passed before on c7d15cd (fourth attempt,
+       hold repair aims at 40 ps), the earlier three failed hold
+       (below)
    * - ``kd_pack_plan``
      - ``kd_link_tx``
      - 53,387
@@ -1577,7 +1579,8 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_rs_dec``
      - 27,995
      - 882
-     - pass on commit ef3311b
+     - pass on commit ef3311b; its m register left with the
+       three-stage solver, which has not been laid out
    * - ``kd_rs_forney``
      - ``kd_rs_dec``
      - 26,324

@@ -38,8 +38,8 @@ Failing tests and missed targets
        ``kd_train`` (commit 1d72e96), ``kd_stream`` (second attempt, commit cf8b963, the RTL of 1d72e96),
        ``kd_rs_flitbuf`` (third attempt) and ``kd_rs_chien`` (commit ef3311b), ``kd_pack_slot`` (commit
        4b4f047), ``kd_rs_enc`` (commit 1aaa0b4, with the port budgets of ``kd_tx_fec``), ``kd_tx_msgq``
-       (commit 1b18226, enable on the rising edge) and ``kd_rs_bm_stage`` (commit 26ea14e). The LL window at
-       x8 changed ``kd_ll_port`` after its run, and it has not passed again on the current RTL.
+       (commit 1b18226, enable on the rising edge) and ``kd_rs_bm_stage`` (commit 26ea14e). ``kd_ll_port`` passed
+       again with the LL window at x8 (commit f42071e).
        ``kd_retry`` failed hold repair in clock tree synthesis twice: its write data ran from the port into
        the 50 ps hold time of its register files (-91.9 ps at the buffer limit), and a version with
        registered stores, which was not kept, stopped at -45.4 ps. With the falling-edge write port of the
@@ -47,8 +47,8 @@ Failing tests and missed targets
        by 0.8 ps of hold at the fast corner, on a read address pin fed from the port ``i_rp_rd_seq``. The
        fourth attempt, with hold repair aiming at 40 ps (commit c7d15cd), passes. ``kd_retry`` and
        ``kd_rs_flitbuf`` passed with the write enable on the falling edge. Since commit 5267e2e every write
-       enable, and the whole write port of the decoder's error list RAM, launch on the rising edge, and that
-       RTL has not been laid out. ``make synth UNIT=kd_rs_flitbuf`` on it shows -50.0 ps of hold before
+       enable, and the whole write port of the decoder's error list RAM, launch on the rising edge.
+       ``kd_retry`` passed on that RTL (commit f42071e), and ``kd_rs_flitbuf`` has not been laid out on it. ``make synth UNIT=kd_rs_flitbuf`` on it shows -50.0 ps of hold before
        placement at the write data of the error list RAM. ``kd_tx_fec`` laid out whole is a miss with the
        default settings, with +14.0 ps of estimated setup slack after global routing as its best figure.
        Its second attempt, with the settings and reasons in ``config.mk``, still had 2,887 violations at
@@ -58,9 +58,11 @@ Failing tests and missed targets
        (``i_crc_calc[15]`` to ``o_vd2_reason[0]``). Its layout with the port budgets of its place in the
        design (commit 8d2d204) has not run. ``kd_crc_fix``, ``kd_lane_rx`` and ``kd_lane_tx`` were stopped
        in detailed routing, and so were ``kd_pack_assembly`` and ``kd_rs_bm_stage.bypass`` at the end of
-       their first runs. ``kd_rs_fast``, ``kd_rs_forney``, ``kd_axi_mgr``, ``kd_axi_sub``, ``kd_rx_unpack``,
-       ``kd_rx_msgbuf`` on the line plan, ``kd_pack_plan`` and ``kd_ll_port`` on its current RTL have not
-       been laid out (``implementation.rst`` lists every module with its state).
+       their first runs. ``kd_axi_mgr`` was ended twice in detailed routing by the kernel for lack of
+       memory while test builds shared the machine. ``kd_rs_fast``, ``kd_rs_forney``, ``kd_axi_sub``,
+       ``kd_rx_unpack``, ``kd_rx_msgbuf`` on the line plan and ``kd_pack_plan`` have not been laid out,
+       and neither have the three stage sets of ``kd_rs_bm_stage`` and ``kd_rs_chien`` on the three-stage
+       solver (``implementation.rst`` lists every module with its state).
    * - Formal and model run times
      - The ``ll_join`` proof is bounded at 13 steps; 16 steps did not finish within its 30-minute limit.
        With the refusal of flits of the previous link its bounded task took 905 seconds at a load average

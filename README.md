@@ -201,7 +201,7 @@ slack:
 | `kd_rs_syndrome` | +728.7 / +1,082.5 ps | +41.5 / +17.6 ps | 170c83e |
 | `kd_deskew` | +651.3 / +1,211.7 ps | +13.9 / +6.9 ps | f684096 (second attempt, RTL of 170c83e) |
 | `kd_retry` | +352.7 / +348.3 ps | +66.7 / +28.9 ps | f42071e (every write enable on the rising edge; passed before on c7d15cd) |
-| `kd_ll_port` | +416.3 / +605.4 ps | +21.1 / +9.8 ps | 376249f (`kd_ll_port` and `kd_fifo` of 1d72e96) |
+| `kd_ll_port` | +289.8 / +542.8 ps | +18.0 / +8.5 ps | f42071e (with the LL window at x8; passed before on 376249f) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
 | `kd_train` | +377.7 / +627.2 ps | +29.7 / +15.9 ps | 1d72e96 |
@@ -225,12 +225,18 @@ Misses and runs not finished:
 - `kd_lane_rx` and `kd_lane_tx`: stopped in detailed routing in an earlier round.
 - `kd_pack_assembly` (14,537 violations after the first iteration) and `kd_rs_bm_stage.bypass` (5,965):
   stopped in detailed routing at the end of the round.
-- Not run: `kd_rs_fast`, `kd_rs_forney`, `kd_axi_mgr`, `kd_axi_sub`, `kd_pack_plan`, `kd_rx_unpack`,
-  `kd_rx_msgbuf` (both sets) on the line plan, and `kd_ll_port` on its current RTL.
+- `kd_axi_mgr` (commit f42071e): ended twice in detailed routing when the kernel ran out of memory (3,151
+  violations at 60% of the first iteration, 8.7 GB), while test builds shared the machine; +49.2 ps after
+  global routing. Not counted as an attempt.
+- Not run: `kd_rs_fast`, `kd_axi_sub`, `kd_pack_plan`, `kd_rx_unpack`, `kd_rx_msgbuf` (both sets) on the
+  line plan, and the three stage sets of `kd_rs_bm_stage`, `kd_rs_chien` and `kd_rs_forney` on the
+  three-stage solver, whose RTL changed since their runs (`kd_rs_bm_stage` and `kd_rs_chien` passed on
+  earlier RTL).
 
 Since the passes of `kd_retry` and `kd_rs_flitbuf`, every register file write enable and the whole write
 port of the decoder's error list RAM launch on the rising edge (commit 5267e2e), because the whole-design
-synthesis missed at those falling-edge registers. Those two units have not been laid out on that RTL.
+synthesis missed at those falling-edge registers. `kd_retry` passed again on that RTL (commit f42071e), and
+`kd_rs_flitbuf` has not been laid out on it.
 
 `make gatesim` passes its reset check on the netlists of
 `kd_regs`, `kd_rs_dec` and `kd_tx_fec`, on that of `kd_link_rx` on commit 170c83e, and on those of the
