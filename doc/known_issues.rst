@@ -26,6 +26,19 @@ Failing tests and missed targets
        other classes then take fill turns of a quantum each, so a class that joins waits for the fill
        turns of the others (48 slots allowed, the smallest margin of the bound tests). Before the fill turn they took one segment each in
        rotation, and the same case measured 30 slots.
+   * - ``x8_window_goodput`` (seed 1)
+     - ``a_plan_not_behind`` of ``kd_link_tx`` fires for class 4 at cycle 58,629 (x8, LL in every
+       cycle): the planner counts more messages sent than the class queue holds. The test passes on the
+       RTL before the offers that count arrived credit (``kd_pack_offer``, ``kd_pack_plan``) and fails
+       after them, so that change is the cause. Not yet traced; until it is, the offer change is a
+       suspected data fault at x8 with LL.
+   * - ``ll_slot_slip.s2``
+     - On the B to A side the copy of flit 2545, read across a slip one cycle into the flit, gets a
+       poison with reason 3 where reason 2 is expected, and ``CNT_UNCORR`` of A is 3 with 4 reads
+       uncorrectable (``CNT_CORRECTED`` 14 above the symbols corrupted): the decoder took the misread flit
+       as correctable. The test passes on the RTL before the three-stage solver and fails after it. Not
+       yet traced: either the solver accepts a pattern it should refuse, or a misread flit can decode to
+       a codeword and the test's expectation is too strict.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
        register files, 40,724.9 um2). Its timing before placement shows -17.4 ps of hold slack on a
