@@ -27,7 +27,7 @@ Failing tests and missed targets
        turns of the others (48 slots allowed, the smallest margin of the bound tests). Before the fill turn they took one segment each in
        rotation, and the same case measured 30 slots.
    * - ``x8_window_goodput`` (seed 1)
-     - ``a_plan_not_behind`` of ``kd_link_tx`` fires for class 4 at cycle 58,629 (x8, LL in every
+     - ``a_plan_not_behind`` of ``kd_link_tx`` fires for class 4 at cycle 29,314 (x8, LL in every
        cycle): the planner counts more messages sent than the class queue holds. The test passes on the
        RTL before the offers that count arrived credit (``kd_pack_offer``, ``kd_pack_plan``) and fails
        after them, so that change is the cause. Not yet traced; until it is, the offer change is a
