@@ -27,7 +27,6 @@ module kd_pack_offer
     logic [7:0] words;
     logic [MSG_WORDS_W-1:0] more;
     words = (queued > MSG_WORDS_W'(8'hFF)) ? 8'hFF : 8'(queued);
-    result.ends = done && queued != '0 && queued <= MSG_WORDS_W'(8'hFF);
     if (done && queued != '0 && queued <= MSG_WORDS_W'(credit_words)) begin
       result.words = words;
       result.eom   = 1'b1;
@@ -37,6 +36,9 @@ module kd_pack_offer
     end
     more = queued - MSG_WORDS_W'(result.words);
     result.more = (more > MSG_WORDS_W'(8'hFF)) ? 8'hFF : 8'(more);
+
+    // A 256-word message is capped at 255 words and still has its end among the counted ones
+    result.ends = done && queued != '0 && more <= MSG_WORDS_W'(8'hFF);
     return result;
   endfunction
 
@@ -127,6 +129,11 @@ module kd_pack_offer
     a_end_is_whole :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         offer[c].cur.eom |-> MSG_WORDS_W'(offer[c].cur.words) == base_r[c].queued);
+    // the end is known only when the bound and the words past it are the whole message
+    a_ends_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offer[c].bound.ends |-> MSG_WORDS_W'(offer[c].bound.words) + MSG_WORDS_W'(offer[c].bound.more)
+        == base_r[c].queued);
     a_next_after_end :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) offer[c].next_cur.words != '0 |-> offer[c].cur.eom);
   end
