@@ -218,7 +218,10 @@ module kd_pack_slot
   assign no_win_hold = slot_on_r && (cur_flit_r.mode.width == WIDTH_X8) && !win_ok &&
       (phase_r < 3'(2 * WIN_BEAT));
 
-  assign o_ll_block = dec ? (reserve_nxt || no_win_dec) : ((up_r && reserved_r) || no_win_hold);
+  // With tx_en low (link down, training, retrain, and the rest of a cut slot) no slot can be decided,
+  // so LL input is held off. A message taken in a retrain would otherwise wait for the whole retrain.
+  assign o_ll_block = !i_tx_en || (dec ? (reserve_nxt || no_win_dec) :
+      ((up_r && reserved_r) || no_win_hold));
   assign take_win = dec2 && win_ok && ll_valid && !cur_flit_r.cut && !i_abort;
 
   logic ll_take;
