@@ -227,11 +227,28 @@ module kd_ll_port
   logic [HIGH_W-1:0] final_high_r;
   logic final_start;
   logic hidden_ready;
+  logic tap_due;  // a beat that can carry a copy is at the tap in the next cycle
+  logic tap_due_x8_r;
 
-  // A final copy starts only when neither a speculative copy nor its own second
-  // beat can be pushed back by more than one cycle.
+  // Beats come back to back at x16 and every other cycle at x8, so the beat after this one is known
+  // from its index. At x8 only beats 0 and 2 can carry a copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_due_x8_r <= 1'b0;
+    end else begin
+      tap_due_x8_r <= i_raw_valid && (i_raw_width == WIDTH_X8) &&
+          (i_raw_idx == LAST_BEAT || i_raw_idx == BEAT_IDX_W'(WIN_BEAT - 1));
+    end
+  end
+
+  assign tap_due = tap_due_x8_r ||
+      (i_raw_valid && (i_raw_width == WIDTH_X16) && (i_raw_idx == LAST_BEAT));
+
+  // A final copy starts only when neither a speculative copy nor its own second beat is pushed back.
+  // It does not start in the cycle before a tap, because its second beat would then delay the
+  // speculative copy by a cycle, which the latency budget at x8 does not have.
   assign final_start = port_en && i_fc_valid && !final_second_r && (spec_state_r == SPEC_IDLE)
-                       && !tap && (!i_fc_hidden || hidden_ready);
+                       && !tap && !tap_due && (!i_fc_hidden || hidden_ready);
   assign o_fc_ready = final_start;
 
   always_ff @(posedge i_clk) begin
