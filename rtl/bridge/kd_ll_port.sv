@@ -227,28 +227,26 @@ module kd_ll_port
   logic [HIGH_W-1:0] final_high_r;
   logic final_start;
   logic hidden_ready;
-  logic tap_due;  // a beat that can carry a copy is at the tap in the next cycle
-  logic tap_due_x8_r;
+  logic final_gap_r;  // the cycle after a raw beat other than beat 1 at x16
+  logic final_slot;
 
-  // Beats come back to back at x16 and every other cycle at x8, so the beat after this one is known
-  // from its index. At x8 only beats 0 and 2 can carry a copy.
+  // While beats flow, a final copy starts only in the cycles of beats 0 and 2 at x16 and of every beat
+  // at x8, when that beat makes no copy. Its second beat then never meets a tap, which would push the
+  // speculative copy back by a cycle that the x8 latency budget does not have, and a ready final copy
+  // still starts by its fourth cycle. The cycle after x16 beat 3 is a start only with beat 0 in it,
+  // because at a switch to x8 the next tap follows a cycle later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_due_x8_r <= 1'b0;
+      final_gap_r <= 1'b0;
     end else begin
-      tap_due_x8_r <= i_raw_valid && (i_raw_width == WIDTH_X8) &&
-          (i_raw_idx == LAST_BEAT || i_raw_idx == BEAT_IDX_W'(WIN_BEAT - 1));
+      final_gap_r <= i_raw_valid && (i_raw_width == WIDTH_X8 || i_raw_idx != BEAT_IDX_W'(1));
     end
   end
 
-  assign tap_due = tap_due_x8_r ||
-      (i_raw_valid && (i_raw_width == WIDTH_X16) && (i_raw_idx == LAST_BEAT));
-
-  // A final copy starts only when neither a speculative copy nor its own second beat is pushed back.
-  // It does not start in the cycle before a tap, because its second beat would then delay the
-  // speculative copy by a cycle, which the latency budget at x8 does not have.
+  assign final_slot = !final_gap_r ||
+      (i_raw_valid && (i_raw_width == WIDTH_X16) && (i_raw_idx == '0));
   assign final_start = port_en && i_fc_valid && !final_second_r && (spec_state_r == SPEC_IDLE)
-                       && !tap && !tap_due && (!i_fc_hidden || hidden_ready);
+                       && !tap && final_slot && (!i_fc_hidden || hidden_ready);
   assign o_fc_ready = final_start;
 
   always_ff @(posedge i_clk) begin
@@ -525,11 +523,17 @@ module kd_ll_port
   a_fc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_fc_valid && !o_fc_ready |=> i_fc_valid);
-  // Taps come at least four cycles apart, so a final copy without a poison verdict starts by its
-  // fourth cycle. The depth of the final copy queue in kd_ll_join rests on this.
+  // A final copy without a poison verdict starts by its fourth cycle, because every four cycles of
+  // one width hold a start cycle. The depth of the final copy queue in kd_ll_join rests on this. At a
+  // switch from x16 to x8 the start cycles are five apart once, so the count starts again there.
   logic [1:0] final_wait_r;
+  kd_width_e last_width_r;
+  always_ff @(posedge i_clk) begin
+    if (i_raw_valid) last_width_r <= i_raw_width;
+  end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_fc_valid || i_fc_hidden || o_fc_ready) final_wait_r <= '0;
+    else if (i_raw_valid && i_raw_width != last_width_r) final_wait_r <= '0;
     else if (final_wait_r != 2'd3) final_wait_r <= final_wait_r + 1'b1;
   end
   a_final_within_four :
