@@ -524,16 +524,20 @@ module kd_ll_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_fc_valid && !o_fc_ready |=> i_fc_valid);
   // A final copy without a poison verdict starts by its fourth cycle, because every four cycles of
-  // one width hold a start cycle. The depth of the final copy queue in kd_ll_join rests on this. At a
-  // switch from x16 to x8 the start cycles are five apart once, so the count starts again there.
+  // one width hold a start cycle. The depth of the final copy queue in kd_ll_join rests on this. A
+  // width switch breaks the rhythm once (start cycles five apart from x16 to x8, and up to seven from
+  // x8 to x16, where a final copy can push the first x16 copy back), so the count pauses there.
   logic [1:0] final_wait_r;
+  logic [2:0] since_switch_r;
   kd_width_e last_width_r;
   always_ff @(posedge i_clk) begin
     if (i_raw_valid) last_width_r <= i_raw_width;
+    if (!i_rst_n || (i_raw_valid && i_raw_width != last_width_r)) since_switch_r <= '0;
+    else if (since_switch_r != 3'd7) since_switch_r <= since_switch_r + 1'b1;
   end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_fc_valid || i_fc_hidden || o_fc_ready) final_wait_r <= '0;
-    else if (i_raw_valid && i_raw_width != last_width_r) final_wait_r <= '0;
+    else if (since_switch_r != 3'd7) final_wait_r <= '0;
     else if (final_wait_r != 2'd3) final_wait_r <= final_wait_r + 1'b1;
   end
   a_final_within_four :
