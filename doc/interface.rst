@@ -23,6 +23,11 @@ crossing.
 - From the second cycle after reset, APB accesses complete normally, and AXI requests are accepted and
   answered with SLVERR because the link is down. Stream input is accepted and discarded, and LL input is
   held off (``o_ll_ready`` low) until the link is up.
+- ``i_rst_n`` is also the reset (ARESETn) of the AXI4 and AXI4-Stream ports, as those protocols have one
+  reset per interface. The local AXI manager, the memory on the manager port and the stream neighbours are
+  therefore reset with the adapter. A reset of the adapter alone forgets every open AXI and stream
+  transfer. For example, a late R beat from a memory that was not reset leaves the manager port unable to
+  take requests after the next link-up.
 - A reset of one adapter alone looks to the other like a peer restart: the sideband of the reset adapter
   goes quiet and then starts a new bring-up, and the other adapter takes its link down (see link-down
   below) before training again.
@@ -51,7 +56,7 @@ standard meaning.
      - strap: this adapter wins a mode-switch tie; exactly one of the two adapters has it set
    * - ``o_irq``
      - 1
-     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)`` of the previous cycle, for every bit
    * - ``o_link_up``
      - 1
      - the link is up and flits flow
@@ -92,6 +97,8 @@ standard meaning.
      - valid, ready, id[5:0], resp[1:0]
    * - R
      - valid, ready, id[5:0], data[255:0], resp[1:0], last
+   * - reset
+     - ``i_rst_n`` is ARESETn of both ports
 
 .. list-table:: AXI4-Stream
    :header-rows: 1
@@ -117,6 +124,9 @@ standard meaning.
    * - ``o_m_axis_tuser``
      - 1
      - with ``tlast``: the packet was cut by a link-down and is incomplete
+   * - ``i_rst_n``
+     - 1
+     - ARESETn of both stream ports
 
 .. list-table:: LL input, output and verdict
    :header-rows: 1
@@ -538,7 +548,8 @@ unacked at any time.
 - At the receiver a flit with (expected - seq) mod 1024 in 1 to 64 is a duplicate. Any other unexpected flit
   lies 1 to 63 ahead and arrives only while an error episode is open. A valid ack is never discarded unless
   a CRC error escaped detection, so ``CNT_BAD_ACK`` counts escapes only.
-- The replay limit counts timeout replays as well as NAK replays.
+- The replay limit counts timeout replays as well as NAK replays, and not the replay that follows a
+  retrain.
 - A stored flit keeps its whole bulk area. Where it carried an LL message in words 1 to 15, the replay gives
   those words a fresh LL message or a null segment. Where it carried bulk there, the bulk is resent as
   stored, and a waiting LL message rides an idle flit inserted just before it. The slot after such an
@@ -552,7 +563,14 @@ LL messages
 An LL message is accepted by one handshake on ``i_ll_valid``/``o_ll_ready``. The adapter holds one message.
 ``o_ll_ready`` stays low from the accepting cycle until the next LL position has taken the message: beat 0
 of the next flit, or at x8 the window of the flit in its slot. At most one message is accepted per flit slot
-at x16 and two at x8, and none waits more than one slot. LL messages have no credit and are never replayed.
+at x16 and two at x8, and while flits flow none waits more than one slot. LL messages have no credit and are
+never replayed.
+
+``o_ll_ready`` is also low while the transmitter sends no flits: while the link is down, in bring-up and
+training, and in a retrain from its abort until flits start again. For a link that is up, the abort cycle is
+the first cycle in which ``o_link_up`` is low. A message accepted before the abort and not yet placed waits
+in the holding register for the first LL position after the retrain, and the 14-cycle limit does not cover
+it.
 
 Some slots cannot take a message, and LL input is held off ahead of them so that no message waits for them:
 
@@ -649,7 +667,7 @@ H, and then at most 32 of them.
    * - uncorrectable, or CRC fails
      - poison, reason 2
      - nothing; the message is lost
-   * - flit cut by a retrain or link-down before its last beat arrived
+   * - flit cut by a retrain or link-down (see below)
      - poison, reason 3
      - nothing
    * - the raw LL bit was set by an error (corrected header has no LL)
@@ -657,7 +675,9 @@ H, and then at most 32 of them.
      - nothing
    * - the corrected header shows LL but the raw beat 0 did not qualify for a copy (LL bit clear, type
        control, or a descriptor with reserved bits set or a length of 0 or above 56)
-     - one poison (reason 1) with a new index, and no speculative copy
+     - one poison (reason 1) with a new index, and no speculative copy. The index is taken when the joiner
+       offers the final copy to the LL output, so copies emitted before then, also of later flits, take
+       their indices first
      - the corrected copy with that index, ``o_llo_final`` set
    * - CRC passes, and the message number was delivered before (a flit read twice)
      - poison, reason 3
@@ -676,25 +696,39 @@ the corrected type with the corrected words 32 and 33 take the place of the corr
 or any flit read at x16, has no window, whatever its words 32 and 33 hold. A checked window verdict leaves
 on the second lane; an aborted one and the poison of a hidden window message leave on the first.
 
-A flit is cut when a retrain or link-down aborts the link before its last beat is at the receive pins. A
-last beat that arrives in the cycle of the abort completes its flit, and the copy of that flit gets its
-verdict from the checks like any other. When both copies of a cut flit are open, the aborted verdict of
-the beat 0 copy comes first and that of the window copy follows.
+A retrain or link-down cuts every flit whose last beat has not passed the 3-cycle receive pipeline by the
+abort cycle, that is every flit whose last beat is at the receive pins 2 cycles or less before the abort
+cycle, or later. A flit whose last beat was at the pins 3 or more cycles before the abort cycle is whole,
+and its copy gets its verdict from the checks like any other. When both copies of a cut flit are open, the
+aborted verdict of the beat 0 copy comes first and that of the window copy follows.
 
 A message in a flit that fails its checks and whose raw beat 0 did not qualify gets no copy and no verdict.
 It is lost, and the receiver does not know it was sent.
 
-Final copies need no verdict. Speculative copies have priority on the output, and a final copy waits for a
-free pair of cycles. At x8 a slot of eight cycles can bring two speculative copies of two beats each, so
-the output can be busy in every cycle. With verdicts at the 40-cycle limit at most 12 copies then wait for
-a verdict, within the 16 receive indices.
+Final copies need no verdict, and speculative copies have priority on the output. The first beat of a
+speculative copy is on the output 4 cycles after its beat is at the receive pins. While beats arrive, the
+first beat of a final copy is on the output only 4 cycles after beat 0 or 2 at x16, or any beat at x8, is at
+the receive pins, when that beat makes no speculative copy and the output is free. With no beats arriving
+(link down or retrain) a final copy starts in any cycle in which the output is free. Within one width its
+second beat therefore never meets the first beat of a speculative copy, and final copies delay no
+speculative copy. A final copy that owes no poison verdict starts by its fourth waiting cycle, because every
+four cycles of one width hold such a start cycle. At a switch from x16 to x8 two start cycles lie five
+cycles apart once. At a switch from x8 to x16 a final copy started with the last x8 beat can delay the first
+x16 speculative copy by one cycle, which the latency budget at x16 leaves room for.
+
+At x8 a slot of eight cycles can bring two speculative copies of two beats each, so the output can be busy
+in every cycle. With verdicts at the 40-cycle limit at most 12 copies then wait for a verdict, within the
+16 receive indices.
 
 The latency limits are the specification's: at most 14 cycles from the input handshake to the peer's
 first output beat at either width, channel delay excluded, and a verdict at most 10 cycles after the
 flit's last beat at the receive pins when each codeword has at most two symbol errors, and at
-most 40 cycles for any correctable pattern. A beat is at the receive pins in the cycle in which its last
-lane word arrives, so lane skew counts as channel delay. The channel delay of an LL message is the time from
-its beat 0 leaving the sender's pins to that beat being at the receiver's pins.
+most 40 cycles for any correctable pattern. A beat is at the receive pins in the cycle in which the word of
+the latest good lane arrives (at x8, of its second half), spares and lanes unused at x8 included. The
+receiver deskews every good lane to the latest one, so that a spare can be brought in at any flit boundary,
+and a lane that carries no word of the beat but lags the others therefore delays every beat. The channel
+delay of an LL message is the delay of the latest good lane, so at x8 the cycle of the second half of beat
+0 counts in the 14 cycles, and lane skew counts as channel delay.
 
 Copies across a slip
 ~~~~~~~~~~~~~~~~~~~~
@@ -832,7 +866,7 @@ the ports is as follows.
   control flits name the same boundary. No bulk is lost, and payload stops for at most
   256 cycles. ``STATUS.SWITCH_BUSY`` shows an open switch as the registers section states, and a write to
   ``MODE_REQ`` while a switch is open is kept and starts the next switch when the current one ends.
-- Lane repair: when the corrected symbols of one lane exceed ``REPAIR_THRESH``, the receiver asks the peer
+- Lane repair: when the corrected symbols of one lane reach ``REPAIR_THRESH``, the receiver asks the peer
   to mirror that lane onto a spare and moves its map at a flit boundary. Payload does not stop. A repair
   request during a mode switch waits until the switch ends.
 - Retrain (replay limit, lost flit alignment, or ``CTRL.RETRAIN``): lanes train again, link-layer state
@@ -886,7 +920,13 @@ Where requests meet
    * - NAK arrives during a replay
      - the replay restarts from the flit after the NAK's ack
    * - APB write to a counter while it counts
-     - the write clears the counter; the event of that cycle is lost
+     - the write clears the counter in its access phase, and an event that reaches the counter in that
+       cycle is lost. Events reach ``CNT_LL_POISON`` in the cycle of the poison verdict on either lane,
+       ``CNT_RETRAIN`` in the first cycle in which ``o_link_up`` is low, ``CNT_LL_FLUSH`` in the cycle
+       after the link-down cycle, and ``CNT_STREAM_DROP`` in the cycle after the handshake of a beat
+       discarded while the link is down (later for a beat that waits in the input stage). A read shows an
+       event from the cycle after it reaches the counter, so a discarded stream beat shows two cycles after
+       its handshake. The ports show no fixed cycle for the events of the other counters
    * - AXI request, stream beat or LL message accepted in the first cycle of link-up
      - carried to the peer. The ports see the link as up from the cycle in which the transmitter starts
        sending flits (the align state of ``link.rst``, before ``o_link_up`` rises), and the same link
@@ -911,14 +951,19 @@ Where requests meet
 Registers
 ---------
 
-Registers are 32 bits at 12-bit byte addresses. Unlisted addresses read 0 and answer PSLVERR. Counters are
-32-bit, saturate, and clear on any write. ``sw/kd_regs.h`` has the same map for software.
+Registers are 32 bits at 12-bit byte addresses. Unlisted addresses read 0 and answer PSLVERR. A write to a
+read-only register (``ID``, ``STATUS``, ``LANE_STATUS``) is ignored and completes without PSLVERR. Counters
+are 32-bit, saturate, and clear on any write. ``sw/kd_regs.h`` has the same map for software.
 
 ``o_apb_pready`` is low while ``i_rst_n`` is low and in the first cycle after it rises, and high from then
 on, so an access never waits except at reset. A transfer whose setup phase falls in that first cycle
 completes in the second cycle like any other. A transfer whose access phase falls in the first cycle (its
 setup phase was in reset) is held for one cycle and completes in the second. Either way a write takes effect
 exactly once, and a transfer while ``i_rst_n`` is low has no effect.
+
+A write changes the register at the end of its access phase. A read returns the register as it stood in its
+setup phase (for the transfer held at reset, in the first cycle after reset), so a field that reads 1 from
+cycle X is returned by a read whose setup phase is in cycle X or later.
 
 .. list-table::
    :header-rows: 1
@@ -945,8 +990,8 @@ exactly once, and a transfer while ``i_rst_n`` is low has no effect.
      - STATUS
      - RO
      - [3:0] link state, [4] link up, [5] SWITCH_BUSY (a mode switch is open, see below), [7:6] transmit
-       FEC, [8] transmit width, [10:9] receive FEC, [11] receive width, [12] leader strap, [17:16] spares in
-       use
+       FEC, [8] transmit width, [10:9] receive FEC, [11] receive width, [12] leader strap, [16] spare lane
+       16 carries a logical lane, [17] the same for lane 17 (as ``LANE_STATUS`` [24] and [29])
    * - 0x010
      - WRR
      - RW
@@ -968,8 +1013,10 @@ exactly once, and a transfer while ``i_rst_n`` is low has no effect.
    * - 0x01C
      - LANE_STATUS
      - RO
-     - [17:0] bad physical lanes, [18] reversed, [23:20] logical lane on spare 0 with [24] valid, [28:25]
-       logical lane on spare 1 with [29] valid
+     - [17:0] bad physical lanes, [18] reversed, [23:20] logical lane on spare lane 16 with [24] valid,
+       [28:25] logical lane on spare lane 17 with [29] valid. At x8 a spare shows in use only with one of
+       logical lanes 0 to 7 on it. A spare on which the kept x16 assignment places one of lanes 8 to 15
+       shows from the flit at which the receiver switches to x16
    * - 0x020
      - REPAIR_THRESH
      - RW
@@ -977,8 +1024,8 @@ exactly once, and a transfer while ``i_rst_n`` is low has no effect.
    * - 0x030
      - IRQ_STATUS
      - RW1C
-     - [0] link up, [1] link down (see below), [2] uncorrectable flit, [3] replay, [4] retrain, [5] LL
-       poison, [6] mode switch done, [7] lane repair, [8] ack or NAK discarded
+     - [0] link up, [1] link down (see below), [2] uncorrectable flit, [3] replay (as ``CNT_REPLAY``),
+       [4] retrain, [5] LL poison, [6] mode switch done, [7] lane repair, [8] ack or NAK discarded
    * - 0x034
      - IRQ_ENABLE
      - RW
@@ -998,7 +1045,7 @@ exactly once, and a transfer while ``i_rst_n`` is low has no effect.
    * - 0x04C
      - CNT_REPLAY
      - counter
-     - replays started
+     - replays started by a NAK or a timeout. The replay that follows a retrain is not counted
    * - 0x050
      - CNT_LL_POISON
      - counter
@@ -1010,7 +1057,8 @@ exactly once, and a transfer while ``i_rst_n`` is low has no effect.
    * - 0x058
      - CNT_STREAM_DROP
      - counter
-     - stream beats discarded while the link was down
+     - stream beats discarded: beats accepted while the link is down, a beat still in the input stage at a
+       link-down, and after a link-up the beats up to the ``tlast`` of a packet that a link-down cut
    * - 0x05C
      - CNT_LL_FLUSH
      - counter
@@ -1054,9 +1102,8 @@ Link-down interrupt
 
 Every link-down from the align, up, switch, repair or retrain state (link state 3 to 7) sets
 ``IRQ_STATUS`` bit 1, including one from the align state before ``o_link_up`` has risen. The link then
-enters the drain state, and bit 1 reads 1 from the second cycle of the drain state. ``o_irq`` follows one
-cycle later when bit 1 is enabled. A bring-up that ends in the param or train state (a failed lane
-assignment, a training time-out, a ``LINK_EN`` clear or a peer restart) sets no bit. ``IRQ_STATUS`` bit 0 is
-set by every bring-up that reaches ``o_link_up``, so a link-down from the align state is the one case in
-which bit 1 is set without a bit 0 before it.
+enters the drain state, and bit 1 reads 1 from the second cycle of the drain state. A bring-up that ends in
+the param or train state (a failed lane assignment, a training time-out, a ``LINK_EN`` clear or a peer
+restart) sets no bit. ``IRQ_STATUS`` bit 0 is set by every bring-up that reaches ``o_link_up``, so a
+link-down from the align state is the one case in which bit 1 is set without a bit 0 before it.
 
