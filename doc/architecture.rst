@@ -414,10 +414,13 @@ from the rates of both sides:
 - An entry can leave 3 cycles after beat 0 of its flit left the decoder. The CRC term comes at the latest 2
   cycles after that beat, because ``kd_rx_unpack`` reads the flit's decision then (``a_decision_ready``),
   and the done flag of the slot follows one cycle later. The beat 2 entry is ready at the same time.
-- The LL port starts a final copy only in a cycle without a tap, without the second beat of a speculative
-  copy and without the second beat of the previous final copy. Taps come at least 4 cycles apart (beat 0
-  and beat 2 at x8), so a ready copy starts at the latest in the fourth cycle it waits
-  (``a_final_within_four`` in ``kd_ll_port``). This is the whole stall of the output side: at x8 with two
+- While raw beats arrive, the LL port starts a final copy only in the cycle of raw beat 0 or 2 at x16, or
+  of any raw beat at x8, when that beat makes no tap and the second beat of neither a speculative copy nor
+  the previous final copy is due. Within one width its second beat then never meets a tap. With no raw
+  beats it starts in any cycle in which neither second beat is due. Every four cycles of one width hold a
+  start cycle, so a ready copy starts at the latest in the fourth cycle it waits (``a_final_within_four``
+  in ``kd_ll_port``, which starts its count again at a width change, because at a switch from x16 to x8
+  two start cycles lie five apart once). This is the whole stall of the output side: at x8 with two
   speculative copies per slot the output is busy in every cycle, and one final copy starts per 4 cycles.
 
 Take a push in cycle t, and let u be the last cycle before t in which the port could have started a copy
@@ -519,7 +522,8 @@ grows. The credit is never on the pick path. To keep the shortfall small:
 - Every bound carries the words queued past it and the freed count that its credit includes. When a class
   keeps its own offer into a new pass, because it was placed in the last cycles of the pass before, its
   bound takes 16 words for every line freed since, up to the words queued. The message end follows when
-  all of them fit.
+  all of them fit and the bound knows the end, which it does when its words and the words past them are the
+  whole message. That covers a 1,024-byte (256-word) message, whose bound is capped at 255 words.
 - The offer for the message after one that ends in the flit gets the credit left after the lines that the
   rest of the ending message starts, counted exactly.
 - A pass whose first bulk beat placed nothing starts again at once, so an empty pass costs one idle flit
@@ -727,6 +731,10 @@ edge, to meet the macros' hold time, and the write lands on the same rising edge
 write enable always comes from the rising edge. The receive class buffers and the decoder's error list RAM
 keep the rising edge for the whole port, because their write data needs the full period
 (``implementation.rst``).
+
+``kd_ram_1p`` writes when ``i_en`` and ``i_we`` are high. A read (``i_en`` high, ``i_we`` low) gives its
+word in the next cycle, and the simulation model holds it until the next read. The ASAP7 fake RAM model
+does not hold it: its output changes with a write and goes unknown after a cycle with ``i_en`` low.
 
 .. list-table::
    :header-rows: 1

@@ -507,11 +507,11 @@ is taken again 61 cycles after the last beat of its flit at x16 (16 slots of 4 b
 cycles after it at x8. In the latency budgets of ``architecture.rst`` a flit's beat 0 leaves the decoder at
 most 26 cycles after its own last beat came in (status 22, first beat 4). The decoder sends its beats in
 flit order, so a slower flit ahead can hold it back, but only until that flit's last beat is out, at most
-29 cycles after that earlier last beat came in. The final copy queue holds at most one copy per flit at x16 and
-two at x8 (beat 0 and the window), and a final copy waits only for a free pair of cycles behind the
-speculative copies. Both fit well inside 61
-cycles, but they rest on budgets and no proof bounds them. The assertions ``a_reuse_after_copy`` and
-``a_reuse_after_retire`` of ``kd_ll_join`` check the order in every simulation.
+29 cycles after that earlier last beat came in. The final copy queue holds at most one copy per flit at x16
+and two at x8 (beat 0 and the window), and a final copy that owes no poison verdict starts by its fourth
+waiting cycle (``architecture.rst``). Both fit well inside 61 cycles, but they rest on budgets and no proof
+bounds them. The assertions ``a_reuse_after_copy`` and ``a_reuse_after_retire`` of ``kd_ll_join`` check the
+order in every simulation.
 
 Link states
 -----------

@@ -136,7 +136,8 @@ Messages per class
      - R beats as the manager port receives them; beats of several IDs may share a message
      - after a beat with ``rlast``, or after the 16th beat in the message
    * - 3, write response
-     - one B response
+     - one B response. B responses keep the manager port's order within an ID, and across IDs the order is
+       free
      - after the record
 
 A burst longer than 16 beats therefore spans several messages. The continuation messages of a write
