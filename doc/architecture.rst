@@ -419,14 +419,16 @@ from the rates of both sides:
   the previous final copy is due. Within one width its second beat then never meets a tap. With no raw
   beats it starts in any cycle in which neither second beat is due. Every four cycles of one width hold a
   start cycle, so a ready copy starts at the latest in the fourth cycle it waits (``a_final_within_four``
-  in ``kd_ll_port``, which starts its count again at a width change, because at a switch from x16 to x8
-  two start cycles lie five apart once). This is the whole stall of the output side: at x8 with two
-  speculative copies per slot the output is busy in every cycle, and one final copy starts per 4 cycles.
+  in ``kd_ll_port``). A width switch breaks the rhythm once: two start cycles lie five apart from x16 to
+  x8, and up to seven from x8 to x16, where a final copy started with the last x8 beat can delay the first
+  x16 speculative copy by a cycle. The assertion pauses for seven cycles after a width change. This is the
+  whole stall of the output side: at x8 with two speculative copies per slot the output is busy in every
+  cycle, and one final copy starts per 4 cycles.
 
 Take a push in cycle t, and let u be the last cycle before t in which the port could have started a copy
 but no entry was ready. The queue then held only entries of a flit whose beat 0 left after u - 3, and
 there is at most one such flit.
-After u the port can start a copy within 3 cycles, and again within 4 cycles of each start, and an entry
+After u the port can start a copy within 4 cycles, and again within 4 cycles of each start, and an entry
 is ready each time, so with W = t - u at least floor((W - 1) / 4) entries leave between u and t. The
 entries pushed before t come from flits whose beat 0 left from u - 2 on:
 
@@ -446,8 +448,12 @@ is ready, after the next flit has pushed its own (Q7 in ``design_review.rst``).
 The count leaves out two cases. A hidden final copy first takes a new index and puts its poison verdict
 into the port's verdict queue, and starts only once that queue is empty, so it can wait longer than 4
 cycles. Its message has no speculative copy, which frees 2 output cycles, but we have not shown that these
-come in time. A run across a mode switch mixes the two spacings, and we have not worked it through.
-``a_fc_no_overflow`` of ``kd_ll_join`` checks the bound in every simulation, including these cases.
+come in time. A run across a width switch mixes the two spacings. From x8 to x16, flits that the decoder
+held back push two entries per 4 cycles while x16 gives one start per 4 cycles, so a backlog built at x8
+stays while every x16 flit owes a copy. A cycle model of that case in the review of the start rule gave
+a peak of 6 entries and a smallest slot reuse margin of 26 cycles over the cases it tried, against about
+3 cycles from the bounds below, so the margin is not shown. ``a_fc_no_overflow`` of ``kd_ll_join`` checks
+the bound in every simulation, including these cases.
 
 Decoder slot reuse
 ~~~~~~~~~~~~~~~~~~

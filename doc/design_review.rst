@@ -893,14 +893,100 @@ attempt at the queue bound (``known_issues.rst``, final copy queue and slot reus
    * - Q6
      - The start rule of the LL port lets a final copy start in the cycle before a tap, so its second beat
        meets the first beat of the next speculative copy.
-     - low
-     - Open. Whether ``kd_ll_port`` can start a copy there was not checked. ``ll_cut``, ``ll_cut_x8`` and
-       ``ll_fc_stress`` measure the LL latency and every verdict with final copies in flight and have not
-       shown it.
-     - None directed
+     - high (the port pushed the copy back a cycle, 15 cycles of LL latency at x8)
+     - Final copies start only in the cycles of raw beats 0 and 2 at x16 and of every raw beat at x8,
+       when that beat makes no copy (rows T1 to T4 below).
+     - ``ll_final_latency_x8``
    * - Q7
      - The count gave at most one entry waiting at x16, but an entry offered a cycle after it is ready and
        started up to 3 cycles later overlaps the next push, so two can wait.
      - low
      - The count in ``architecture.rst`` now gives two at x16.
      - ``ll_fc_stress`` (peak printed)
+
+Final copy start cycles and LL input in a retrain
+-------------------------------------------------
+
+Three rules changed together: the offer bound of the transmit planner knows the end of a 256-word message,
+LL input is held off while the transmitter sends no flits, and final copies start only in the cycles of
+raw beats 0 and 2 at x16 and of every raw beat at x8 that makes no copy. Two reviewers who had no part in
+the change worked it from the requirements, the specification and the proposed rules, the second with a
+cycle model of the LL output. They found sound: the start cycles within one width, the LL latency of 14
+cycles at x8 and 13 at x16 with final copies on the output, FEC switches and slips, the drain of final
+copies at a link-down and a retrain, the occupancy count of the final copy queue within one width (peak 6
+at x8, two waiting at x16), the slot reuse margins of 22 and 66 cycles within one width, a message
+accepted in the first cycle of link-up, and the offer bound for messages of 255, 256 and 257 words. The
+rows below are the faults and gaps they found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - At a switch from x8 to x16 a final copy starts with the last x8 beat, which makes no copy, and its
+       second beat meets the first x16 tap.
+     - medium
+     - The port keeps pushing the speculative copy back a cycle in that case, which the x16 budget has
+       (13 cycles, 14 with the push). ``interface.rst`` states it.
+     - ``fc_switch_x8_x16``
+   * - T2
+     - At a switch from x16 to x8 two start cycles lie five cycles apart, and from x8 to x16 with the push
+       of T1 up to seven, so ``a_final_within_four`` would fire at a switch.
+     - medium
+     - The assertion pauses for seven cycles after a width change, and ``architecture.rst`` states the
+       longer gaps.
+     - ``fc_switch_x16_x8``, ``fc_switch_x8_x16``
+   * - T3
+     - At x16 one start per 4 cycles meets up to one push per 4 cycles. A hidden final copy whose poison
+       leaves the verdict queue after the start cycle loses 4 cycles, and the backlog stays while every
+       flit owes a copy.
+     - medium
+     - x16 also starts in the cycle of a raw beat 0 that makes no copy, which the flit of a hidden message
+       frees. That every lost start is made up is not shown.
+     - ``fc_hidden_x16``, ``fc_hidden_x8`` (peak printed), ``a_fc_no_overflow``
+   * - T4
+     - From x8 to x16, flits that the decoder held back push two entries per 4 cycles against one start
+       per 4 cycles, so an x8 backlog stays at x16. The bounds of ``architecture.rst`` leave about 3
+       cycles of slot reuse margin there, and the cycle model 26.
+     - medium
+     - None. ``architecture.rst`` states that the margin is not shown, and ``a_reuse_after_copy`` and
+       ``a_fc_no_overflow`` check every simulation.
+     - ``fc_switch_x8_x16``
+   * - T5
+     - A message accepted a cycle before a retrain's abort is placed only after the retrain, 270 to 290
+       cycles later and up to the retrain limit, which misses the 14-cycle LL latency.
+     - high
+     - None in the design: an abort by lost alignment or by the peer cannot be foreseen. ``interface.rst``
+       states the wait, and ``known_issues.rst`` lists the miss.
+     - ``retrain_ll_offer``, ``retrain_ll_offer_x8``
+   * - T6
+     - The rule named the abort by the fall of ``o_link_up``, which a retrain from the align state does not
+       show.
+     - low
+     - ``interface.rst`` holds LL input off whenever the transmitter sends no flits and names the abort
+       cycle for a link that is up only.
+     - ``retrain_peer_align``
+   * - T7
+     - ``known_issues.rst`` told a held window message from one in the holding register by ``o_ll_ready``
+       being high when ``o_link_up`` falls, which no longer holds.
+     - low
+     - The line now says that the ports cannot tell them apart.
+     - ``ll_held_down_x8``
+   * - T8
+     - A bound grown from 255 words by the last word of a 256-word message would need 9 bits, and a
+       256-word message with no credit has 256 words past its bound.
+     - low
+     - Not a fault as built: growth past 255 words is refused, and the end is taken from the unclipped
+       remainder, so it stays unknown when 256 words lie past the bound (``a_ends_exact``).
+     - ``x8_ll_full_packets``, ``x8_ll_random_packets``
+   * - T9
+     - The proposed rule gave the start cycles by raw beat and the copy cycles by tap, two frames a reader
+       could mix.
+     - low
+     - ``interface.rst`` gives both by the cycle in which the beat is at the receive pins.
+     - None

@@ -26,12 +26,14 @@ Failing tests and missed targets
        other classes then take fill turns of a quantum each, so a class that joins waits for the fill
        turns of the others (48 slots allowed, the smallest margin of the bound tests). Before the fill turn they took one segment each in
        rotation, and the same case measured 30 slots.
-   * - ``x8_window_goodput`` (seed 1)
-     - ``a_plan_not_behind`` of ``kd_link_tx`` fires for class 4 at cycle 29,314 (x8, LL in every
-       cycle): the planner counts more messages sent than the class queue holds. The test passes on the
-       RTL before the offers that count arrived credit (``kd_pack_offer``, ``kd_pack_plan``) and fails
-       after them, so that change is the cause. Not yet traced; until it is, the offer change is a
-       suspected data fault at x8 with LL.
+   * - LL message accepted just before a retrain
+     - A message accepted before the abort of a retrain and not yet placed waits in the holding register
+       for the first LL position after the retrain (``interface.rst``), so its latency is that of the
+       retrain: about 270 to 290 cycles in the top-level tests, and up to the retrain limit of 16,384
+       cycles. It misses the 14-cycle LL latency. An abort by lost alignment or by the peer cannot be
+       foreseen, so only a flush at the abort, counted in ``CNT_LL_FLUSH``, would keep the limit for every
+       delivered message, at the cost of losing the message. ``retrain_ll_offer`` checks that the message
+       is delivered once.
    * - ``ll_slot_slip.s2``
      - On the B to A side the copy of flit 2545, read across a slip one cycle into the flit, gets a
        poison with reason 3 where reason 2 is expected, and ``CNT_UNCORR`` of A is 3 with 4 reads
@@ -106,8 +108,8 @@ Features not yet built
        functions of ``kd_ll_join`` and in simulation (``formal.rst``).
    * - Held window message at the top level
      - A window message stopped in the packer by an abort is held and sent again after the retrain, or
-       dropped at a link-down. At the ports a held message differs from one still in the holding register
-       only by ``o_ll_ready`` being high in the cycle in which ``o_link_up`` falls. ``ll_held_down_x8``
+       dropped at a link-down. At the ports a held message cannot be told apart from one still in the
+       holding register, because ``o_ll_ready`` is low from the abort in both cases. ``ll_held_down_x8``
        therefore reads the held flag of ``kd_pack_assembly`` by hierarchical path and tries write offsets
        around the window take until an abort holds the message. On seeds 1 to 5 the fourth try (2 cycles
        before the take) held it. A netlist build (``KD_NETSIM``) has no such path, so the test fails there
