@@ -339,6 +339,17 @@ Top-level tests
        is delivered exactly once, ``CNT_CORRECTED`` equals the symbols the lane model corrupted, no
        replay, retrain or link-down, and final copies, hidden and spurious messages and slow-path
        verdicts all occur in each direction (at x8 also final copies and hidden messages of the window)
+   * - ``x8_ll_full_packets``, ``x8_ll_full_packets_p16``
+     - x8 with FEC off (or 16 parity), ``PHY_DLY=21`` with no skew, sideband delay 8, no errors. From
+       link-up on, both adapters offer 1,024-byte stream packets on four channels and an LL message in
+       every cycle for 20,000 cycles
+     - every packet delivered whole, once and in order per channel, every accepted LL message placed and
+       committed on its one copy with one verdict, no replay, retrain or link-down
+   * - ``x8_ll_random_packets``
+     - as ``x8_ll_full_packets`` at FEC off, with packets of 1 to 2,048 bytes and LL in 80% of the
+       cycles. Seeds 29, 37 and 39 are listed as well, because they are the seeds of 1 to 40 on which
+       ``a_plan_not_behind`` fired on the RTL of commit a7d0584
+     - as ``x8_ll_full_packets``
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the
