@@ -339,6 +339,19 @@ Top-level tests
        is delivered exactly once, ``CNT_CORRECTED`` equals the symbols the lane model corrupted, no
        replay, retrain or link-down, and final copies, hidden and spurious messages and slow-path
        verdicts all occur in each direction (at x8 also final copies and hidden messages of the window)
+   * - ``retrain_ll_offer``, ``retrain_ll_offer_x8``
+     - 17 ``CTRL.RETRAIN`` writes on A at x16 and at x8, 16 parity, saturated stream traffic both ways,
+       LL from B in 10% of the cycles. The test drives A's LL input itself: a one-cycle offer in the
+       cycle after every lane of A carries training words, in the abort cycle (the first with
+       ``o_link_up`` low, aimed from the write) and at offsets from 1 cycle after the abort to 9 cycles
+       before the next flit, and offers in every cycle around the abort and from the first end word to
+       40 cycles past the first flit. Between retrains A offers in 10% of the cycles
+     - at both adapters, no handshake and ``o_ll_ready`` low from the abort until ``UP_EDGE`` (8) cycles
+       before the first flit after training. Every message of A carries the next message number, and
+       reaches B within 14 cycles and is delivered once, except one still held at the abort, which gets
+       one verdict and is delivered at most once, and one taken at most 32 cycles before the abort and
+       lost in a cut flit. ``STATUS`` reads link state 7 during the training, no link-down, and the
+       offers after the training words and in the abort cycle and both kinds of run occur at least once
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the
