@@ -82,8 +82,8 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | longest gap without payload after an injected error, same run | 184 cycles | `REPLAY_TIMEOUT` + 32 | `make test TEST=mode_walk.req` |
 | stream goodput, 16 parity, errors in every codeword, `PHY_DLY=32`, one channel | 97.78% (97.78% on seeds 2 and 3) | 97% | `make test TEST=stream_goodput` |
 | stream goodput, same, four channels | 97.34% (97.77% and 97.67% on seeds 2 and 3) | 97% | `make test TEST=stream_goodput` |
-| x8 stream goodput with the LL window, 16 parity, four channels, no errors: no LL, LL in 5% of the cycles, LL in every cycle | 95.39%, 84.62% and 38.04% of 103.68 Gb/s (x16 in the same run 97.64% of 207.36 Gb/s) | none stated | `make test TEST=x8_window_goodput` |
-| data words per x8 flit, same run: below x16 with no LL, and with LL in 5% of the cycles against the figure that the format of `interface.rst` gives (15 words per beat 0 message, 16 per window message) | 1.22 (0.98 to 1.49 on seeds 1 to 3); 45.70 against 45.43 | 1 (one segment header at word 32, `interface.rst`), no target | `make test TEST=x8_window_goodput` |
+| x8 stream goodput with the LL window, 16 parity, four channels, no errors: no LL, LL in 5% of the cycles, LL in every cycle | 95.39%, 84.66% and 37.77% of 103.68 Gb/s (x16 in the same run 97.62% of 207.36 Gb/s); 94.99% to 95.47%, 83.71% to 84.66% and 37.77% to 38.18% on seeds 1 to 3 | none stated | `make test TEST=x8_window_goodput` |
+| data words per x8 flit, same run: below x16 with no LL, and with LL in 5% of the cycles against the figure that the format of `interface.rst` gives (15 words per beat 0 message, 16 per window message) | 1.21 (1.11 to 1.48 on seeds 1 to 3); 45.72 against 45.43 | 1 (one segment header at word 32, `interface.rst`), no target | `make test TEST=x8_window_goodput` |
 | replay goodput, one uncorrectable flit per 1,000, 8 parity, `PHY_DLY=32` | 95.77% of the error-free run | 95% | `make test TEST=replay_goodput` (seed 7 gives 95.48%, seed 8 96.04%) |
 | LL latency, back-to-back LL messages | 13 cycles | 14 | `make test TEST=dr5_ll_b2b` |
 | AXI single-beat writes and reads accepted per offered cycle | 1.00 and 1.00 | 1.00 | `make test TEST=axi_single_beat` (seeds 1 to 8) |
