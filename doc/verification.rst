@@ -339,6 +339,16 @@ Top-level tests
        is delivered exactly once, ``CNT_CORRECTED`` equals the symbols the lane model corrupted, no
        replay, retrain or link-down, and final copies, hidden and spurious messages and slow-path
        verdicts all occur in each direction (at x8 also final copies and hidden messages of the window)
+   * - ``ll_final_latency``, ``ll_final_latency_x8``, ``ll_final_latency_x8_p8``
+     - LL latency while the receivers owe final copies, at x16 and x8 with 16 parity and at x8 with 8
+       parity: saturated AXI and stream traffic both ways, LL from both sides in 15% of the cycles, lane
+       skew of up to 3 cycles, and 1 to t symbol errors per codeword in half the flits, one of them in
+       bytes 0 to 63 in half of those
+     - the first beat of every speculative copy at most 14 cycles after the input handshake of its
+       message, once ``PHY_DLY`` and the skew of the latest good lane are taken out (spares and the lanes
+       unused at x8 included). The histogram, the worst case and the messages whose copy starts within
+       two cycles of the end of a final copy are printed, and that group may not be empty. One verdict
+       per copy, final copies in each direction, no replay
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the

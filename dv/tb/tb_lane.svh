@@ -248,6 +248,8 @@ class kd_lane_model;
   int sym_min;
   int sym_max;
   bit sym_cap_t;
+  int low_permille;  // flits with random symbols that get one of them in bytes 0 to 63
+  int unsigned n_low_flits;
   int burst_permille;
   int uncorr_ppm;
   int stuck_lane;
@@ -788,6 +790,20 @@ class kd_lane_model;
     end
   endfunction
 
+  // One symbol of codeword cw in bytes 0 to 63, where a correction poisons the beat 0 copy
+  function void add_low_symbol(int cw, ref bit used[256]);
+    int p;
+    int guard;
+    guard = 0;
+    do begin
+      p = 2 * int'(rng.below(32)) + cw;
+      guard++;
+    end while (used[p] && guard < 1000);
+    used[p] = 1;
+    plan_cw[cw]++;
+    add_hit(p, rng.nonzero_byte());
+  endfunction
+
   // One aimed symbol at flit byte p
   function void aim_symbol(int p, byte unsigned val, ref bit used[256]);
     used[p] = 1;
@@ -871,6 +887,7 @@ class kd_lane_model;
     bit used[256];
     int tt;
     int n;
+    int low_cw;
     int lane;
     int c0;
     int nc;
@@ -943,9 +960,16 @@ class kd_lane_model;
     if (slow_fast) begin
       if (tt > 2) plan_slow_fast(tt, used);
     end else if (sym_permille > 0 && rng.chance(sym_permille, 1000)) begin
+      low_cw = -1;
+      if (low_permille > 0 && rng.chance(low_permille, 1000)) low_cw = int'(rng.below(2));
       for (int cw = 0; cw < 2; cw++) begin
         n = rng.range(sym_min, sym_max);
         if (sym_cap_t && tt > 0 && n > tt) n = tt;
+        if (cw == low_cw && n > 0) begin
+          add_low_symbol(cw, used);
+          n_low_flits++;
+          n--;
+        end
         add_symbols(cw, n, used);
       end
     end

@@ -24,6 +24,7 @@ class kd_ll_msg;
   int delivered;  // commits and final copies seen
   int pos;  // LL position it was placed in: 0 for beat 0, 2 for the window
   int lat = -1;  // cut-through latency of its first copy, channel delay excluded
+  longint unsigned t_copy;  // first beat of its first speculative copy, 0 when none
   int verdicts;  // verdicts for copies that carry it
   bit committed;
 
@@ -549,6 +550,7 @@ class kd_ll_sb;
         if (e.rec.first_read == null) begin
           h_lat.add(int'(o.t - e.msg.t_acc) - e.rec.chan_dly);
           if (e.msg.lat < 0) e.msg.lat = int'(o.t - e.msg.t_acc) - e.rec.chan_dly;
+          if (e.msg.t_copy == 0) e.msg.t_copy = o.t;
         end
         h_rx.add(int'(o.t - e.rec.start) - e.rec.chan_dly);
       end
