@@ -82,6 +82,7 @@ class kd_tests;
         if (!found) run_aimed(name, found);
         if (!found) run_window(name, found);
         if (!found) run_ll_final(name, found);
+        if (!found) run_x8full(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1455,4 +1456,5 @@ class kd_tests;
   `include "tb_tests_aimed.svh"
   `include "tb_tests_window.svh"
   `include "tb_tests_ll_final.svh"
+  `include "tb_tests_x8full.svh"
 endclass
