@@ -74,6 +74,9 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | --- | --- | --- | --- |
 | LL latency, input handshake to the peer's first output beat, x16, bulk saturated | 13 cycles | 14 | `make test TEST=ll_cut.req` (seed 11) |
 | LL latency at x8 | 14 cycles | 14 | `make test TEST=ll_cut_x8` (seeds 1 to 10) |
+| LL latency with final copies on the output (errors in half the flits, skew up to 3 cycles), x8 at 16 and 8 parity, and x16 | 14, 14 and 13 cycles (seeds 1 to 3; 818 to 1,356 copies a run within two cycles of a final copy) | 14 | `make test TEST=ll_final_latency_x8`, `TEST=ll_final_latency_x8_p8` and `TEST=ll_final_latency` |
+| LL handshakes from a retrain's abort to the first flit after it, x16 and x8, 17 retrains | 0; worst latency of the other messages 13 and 14 cycles; a message held at the abort delivered once, 287 to 291 cycles later | 0; 14 | `make test TEST=retrain_ll_offer` and `TEST=retrain_ll_offer_x8` (seeds 1 to 3) |
+| x8 stream packets of 1,024 bytes on four channels beside LL in every cycle, both ways, FEC off and 16 parity, 20,000 cycles | every packet delivered whole once, every LL message committed once | all | `make test TEST=x8_ll_full_packets` and `TEST=x8_ll_full_packets_p16` (seeds 1 to 10) |
 | LL verdict after the last beat at x8, no errors, beat 0 and window copies | 10 cycles | 10 | `make test TEST=ll_cut_x8` (seeds 1 to 10) |
 | LL verdict after the last beat, at most two errors per codeword | 10 cycles | 10 | `make test TEST=fec16_storm.req` (seed 3, `PHY_DLY=32`) |
 | LL latency through the control slots of eight FEC switches, x16 and x8, bulk saturated | 13 and 14 cycles | 14 | `make test TEST=ll_control_slots` and `TEST=ll_control_slots_x8` (seeds 1 to 3) |
