@@ -26,12 +26,6 @@ Failing tests and missed targets
        other classes then take fill turns of a quantum each, so a class that joins waits for the fill
        turns of the others (48 slots allowed, the smallest margin of the bound tests). Before the fill turn they took one segment each in
        rotation, and the same case measured 30 slots.
-   * - ``x8_window_goodput`` (seed 1)
-     - ``a_plan_not_behind`` of ``kd_link_tx`` fires for class 4 at cycle 29,314 (x8, LL in every
-       cycle): the planner counts more messages sent than the class queue holds. The test passes on the
-       RTL before the offers that count arrived credit (``kd_pack_offer``, ``kd_pack_plan``) and fails
-       after them, so that change is the cause. Not yet traced; until it is, the offer change is a
-       suspected data fault at x8 with LL.
    * - ``ll_slot_slip.s2``
      - On the B to A side the copy of flit 2545, read across a slip one cycle into the flit, gets a
        poison with reason 3 where reason 2 is expected, and ``CNT_UNCORR`` of A is 3 with 4 reads

@@ -69,7 +69,7 @@ Unit tests
      - ``kd_tx_fec``, ``kd_crc_rx``, ``kd_crc_fix``
      - CRC and parity against zlib and reedsolo in every mode with mode changes between flits; the CRC
        correction term for random error patterns
-   * - ``link_tx_packer``, ``link_tx_retry``, ``link_tx_ll_number``
+   * - ``link_tx_packer``, ``link_tx_retry``, ``link_tx_ll_number``, ``link_tx_long_x8``
      - ``kd_link_tx``
      - flit tiling and packer rules, efficiency with 1,024-byte messages, WRR shares, LL take latency,
        credit reports and their ties, short messages of one class behind a continued segment; NAK mid-window, NAK of the oldest flit at wrap, NAK during a replay, timeout replay,
@@ -84,7 +84,9 @@ Unit tests
        in beat 0 and 0 in the window of one flit, a link-down that drops a held message (one
        ``o_ll_drop``), and a reset, and each of its three links must start from 0.
        ``link_tx_wrr_bound_stall`` sends more than 65,536 messages at x16 on seeds 1 to 3, so the wrap is
-       also checked in beat 0 alone
+       also checked in beat 0 alone. ``link_tx_long_x8`` sends stream messages of 254 to 258 words, around
+       the 255-word cap of an offer bound, at x8 with LL in beat 0 and the window of every flit, at six
+       credit delays and across FEC switches, and every message must end with its EOM
    * - ``link_rx_unpack``, ``link_rx_msgbuf``, ``link_rx_repeat``, ``link_rx_quick_up``,
        ``link_rx_ll_number``, ``link_rx_ll_reorder``, ``link_rx_stale_up``, ``link_rx_win_lookalike``,
        ``link_rx_status_burst``, ``link_rx_random.short_reset``

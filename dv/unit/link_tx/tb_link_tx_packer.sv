@@ -1405,6 +1405,33 @@ module tb_link_tx_packer;
       drain();
       ll_pct = 0;
       wrr_weights = 32'h1111_1111;
+    end else if (test_name == "link_tx_long_x8") begin
+      // Stream messages around the 255-word cap of an offer bound, at x8 with LL in beat 0 and the
+      // window of every flit. One channel alone keeps its own offer from pass to pass, so credit
+      // that arrives in between grows the bound, and the credit delays move the arrivals across the
+      // flit phases.
+      do_reset();
+      ll_pct = 100;
+      m = '{WIDTH_X8, FEC_P16};
+      link_up(m);
+      for (int r = 0; r < 6; r++) begin
+        credit_delay = 20 + 37 * r;
+        traffic(8'b0001_0000, 1024, 1024);
+        repeat (6000) @(posedge clk);
+        traffic(8'b0001_0000, 1016, 1032);
+        repeat (6000) @(posedge clk);
+        traffic(8'b1111_0000, 1016, 1032);
+        repeat (6000) @(posedge clk);
+        sw_mode <= '{WIDTH_X8, kd_fec_e'(r % 3)};
+        sw_req  <= 1'b1;
+        @(posedge clk);
+        sw_req <= 1'b0;
+        wait (sw_done);
+        @(posedge clk);
+        if (tx_mode != sw_mode) fail("mode after switch");
+      end
+      drain();
+      ll_pct = 0;
     end else if (test_name == "link_tx_wrr_rate_fill") begin
       // a heavy class that its peer holds to about 70% of the words, at four credit delays that move
       // its credit returns across the flit phases
