@@ -415,8 +415,11 @@ from the rates of both sides:
   cycles after that beat, because ``kd_rx_unpack`` reads the flit's decision then (``a_decision_ready``),
   and the done flag of the slot follows one cycle later. The beat 2 entry is ready at the same time.
 - The LL port starts a final copy only in a cycle without a tap, without the second beat of a speculative
-  copy and without the second beat of the previous final copy. Taps come at least 4 cycles apart (beat 0
-  and beat 2 at x8), so a ready copy starts at the latest in the fourth cycle it waits
+  copy and without the second beat of the previous final copy. While beats flow it starts one only in the
+  cycles of raw beats 0 and 2 at x16 and of every raw beat at x8, and only when the lane layer shows no
+  tap in the next cycle (``o_rx_tap_ahead`` of ``kd_lane_rx``, high also while the lanes look for flit
+  0), so the second beat of a final copy never delays a speculative copy. Taps come at least 4 cycles
+  apart (beat 0 and beat 2 at x8), so a ready copy starts at the latest in the fourth cycle it waits
   (``a_final_within_four`` in ``kd_ll_port``). This is the whole stall of the output side: at x8 with two
   speculative copies per slot the output is busy in every cycle, and one final copy starts per 4 cycles.
 
@@ -443,7 +446,9 @@ is ready, after the next flit has pushed its own (Q7 in ``design_review.rst``).
 The count leaves out two cases. A hidden final copy first takes a new index and puts its poison verdict
 into the port's verdict queue, and starts only once that queue is empty, so it can wait longer than 4
 cycles. Its message has no speculative copy, which frees 2 output cycles, but we have not shown that these
-come in time. A run across a mode switch mixes the two spacings, and we have not worked it through.
+come in time. A run across a width switch mixes the two spacings, and a ready copy can then wait once for
+up to 5 cycles (x16 to x8) or 7 cycles (x8 to x16, where x8 beat 3 is no start because an x16 beat 0
+follows). We have not worked the count through for it.
 ``a_fc_no_overflow`` of ``kd_ll_join`` checks the bound in every simulation, including these cases.
 
 Decoder slot reuse

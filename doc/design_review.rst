@@ -894,10 +894,12 @@ attempt at the queue bound (``known_issues.rst``, final copy queue and slot reus
      - The start rule of the LL port lets a final copy start in the cycle before a tap, so its second beat
        meets the first beat of the next speculative copy.
      - low
-     - Open. Whether ``kd_ll_port`` can start a copy there was not checked. ``ll_cut``, ``ll_cut_x8`` and
-       ``ll_fc_stress`` measure the LL latency and every verdict with final copies in flight and have not
-       shown it.
-     - None directed
+     - A final copy starts only in the cycles of raw beats 0 and 2 at x16 and of every raw beat at x8, and
+       only when the lane layer shows no tap in the next cycle. The flag covers the x16 beat 0 that follows
+       x8 beat 3 at a width switch and flit 0 after alignment, where the beat pattern alone let the copy
+       start and the speculative copy went out a cycle late. ``a_final_clear_of_tap`` and
+       ``a_first_beat_next`` of ``kd_ll_port`` check it.
+     - ``bridge_ll`` (x16 and x8 with the window, a width switch every few flits, final copies waiting)
    * - Q7
      - The count gave at most one entry waiting at x16, but an entry offered a cycle after it is ready and
        started up to 3 cycles later overlaps the next push, so two can wait.

@@ -118,7 +118,10 @@ Unit tests
      - ``kd_axi_bridge``, ``kd_stream``, ``kd_ll_port``
      - AXI bursts with mixed IDs and backpressure, 32 outstanding, link-down at every stage; stream
        packets from 1 byte on four channels and link-down mid-packet; LL lengths 1 to 56, verdict keys,
-       link-down with copies pending, verdicts on both verdict lanes in one cycle
+       link-down with copies pending, verdicts on both verdict lanes in one cycle; raw beats at x16 and x8
+       with the LL window and a width switch every few flits while final copies wait, with the tap flag
+       of the lane layer a cycle ahead, where the first beat of every x8 copy must leave in the cycle
+       after its tap
    * - ``lane_train_bringup``, ``regs_apb``
      - ``kd_lane``, ``kd_train``, ``kd_regs``
      - bring-up with skew, reversal and a stuck lane in both widths; every register, W1C, counters, an

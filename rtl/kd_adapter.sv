@@ -237,6 +237,7 @@ module kd_adapter
   kd_fec_e raw_fec;
   kd_width_e raw_width;
   logic [7:0] raw_flit_num;
+  logic raw_tap_ahead;
   logic dec_status_valid;
   kd_dec_status_t dec_status;
   logic dec_beat_valid;
@@ -573,6 +574,7 @@ module kd_adapter
       .i_raw_beat   (raw_beat),
       .i_raw_idx    (raw_idx),
       .i_raw_width  (raw_width),
+      .i_tap_ahead  (raw_tap_ahead),
       .o_ll_meta    (ll_meta),
       .o_ll_meta2   (ll_meta2),
       .i_vd_valid   (vd_valid),
@@ -699,6 +701,7 @@ module kd_adapter
       .o_rx_fec           (raw_fec),
       .o_rx_width         (raw_width),
       .o_rx_flit_num      (raw_flit_num),
+      .o_rx_tap_ahead     (raw_tap_ahead),
       .i_rx_sw_valid      (rx_sw_valid),
       .i_rx_sw_mode       (rx_sw_mode),
       .i_rx_sw_flit_num   (rx_sw_flit_num),

@@ -26,6 +26,7 @@ module kd_ll_port
     input  kd_beat_t                        i_raw_beat,
     input  logic           [BEAT_IDX_W-1:0] i_raw_idx,
     input  kd_width_e                       i_raw_width,
+    input  logic                            i_tap_ahead,
     output kd_ll_meta_t                     o_ll_meta,
     output kd_ll_meta_t                     o_ll_meta2,     // window copy, a cycle after raw beat 2
     // verdict events and final copies from kd_link_rx
@@ -211,14 +212,12 @@ module kd_ll_port
   end
 
   // ===================== OUTPUT BEATS =====================
-  typedef enum logic [1:0] {
-    SPEC_IDLE   = 2'd0,
-    SPEC_FIRST  = 2'd1,  // first beat delayed by a final copy's second beat
-    SPEC_SECOND = 2'd2
+  typedef enum logic {
+    SPEC_IDLE   = 1'b0,
+    SPEC_SECOND = 1'b1
   } spec_state_e;
 
   spec_state_e spec_state_r;
-  logic [LL_OUT_W-1:0] spec_low_r;
   logic [HIGH_W-1:0] spec_high_r;
   logic [LL_TAG_W-1:0] spec_tag_r;
   logic [LL_LEN_W-1:0] spec_len_r;
@@ -231,10 +230,11 @@ module kd_ll_port
   logic final_slot;
 
   // While beats flow, a final copy starts only in the cycles of beats 0 and 2 at x16 and of every beat
-  // at x8, when that beat makes no copy. Its second beat then never meets a tap, which would push the
-  // speculative copy back by a cycle that the x8 latency budget does not have, and a ready final copy
-  // still starts by its fourth cycle. The cycle after x16 beat 3 is a start only with beat 0 in it,
-  // because at a switch to x8 the next tap follows a cycle later.
+  // at x8, when that beat makes no copy, so that a ready copy starts by its fourth cycle. It also
+  // starts only when the lane layer shows no tap in the next cycle. Its second beat then never meets a
+  // tap, which would push the speculative copy back by a cycle that the x8 latency budget does not
+  // have. The flag covers the x16 beat 0 that follows x8 beat 3 at a width switch and the first beat
+  // after the lanes find flit 0, which the beat pattern cannot show.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       final_gap_r <= 1'b0;
@@ -243,8 +243,8 @@ module kd_ll_port
     end
   end
 
-  assign final_slot = !final_gap_r ||
-      (i_raw_valid && (i_raw_width == WIDTH_X16) && (i_raw_idx == '0));
+  assign final_slot = !i_tap_ahead && (!final_gap_r ||
+      (i_raw_valid && (i_raw_width == WIDTH_X16) && (i_raw_idx == '0)));
   assign final_start = port_en && i_fc_valid && !final_second_r && (spec_state_r == SPEC_IDLE)
                        && !tap && final_slot && (!i_fc_hidden || hidden_ready);
   assign o_fc_ready = final_start;
@@ -262,12 +262,7 @@ module kd_ll_port
         final_second_r <= 1'b0;
         o_llo_last     <= 1'b1;
         o_llo_final    <= 1'b1;
-        if (tap) spec_state_r <= SPEC_FIRST;
       end else if (tap) begin
-        spec_state_r <= SPEC_SECOND;
-        o_llo_last   <= 1'b0;
-        o_llo_final  <= 1'b0;
-      end else if (spec_state_r == SPEC_FIRST) begin
         spec_state_r <= SPEC_SECOND;
         o_llo_last   <= 1'b0;
         o_llo_final  <= 1'b0;
@@ -290,7 +285,6 @@ module kd_ll_port
   // Output data and copy fields
   always_ff @(posedge i_clk) begin
     if (tap) begin
-      spec_low_r   <= i_raw_beat[MSG_LSB+:LL_OUT_W];
       spec_high_r  <= i_raw_beat[MSG_LSB+LL_OUT_W+:HIGH_W];
       spec_tag_r   <= raw_desc.tag;
       spec_len_r   <= raw_desc.length;
@@ -305,11 +299,6 @@ module kd_ll_port
       o_llo_tag   <= raw_desc.tag;
       o_llo_len   <= raw_desc.length;
       o_llo_index <= index_r;
-    end else if (spec_state_r == SPEC_FIRST) begin
-      o_llo_data  <= spec_low_r;
-      o_llo_tag   <= spec_tag_r;
-      o_llo_len   <= spec_len_r;
-      o_llo_index <= spec_index_r;
     end else if (spec_state_r == SPEC_SECOND) begin
       o_llo_data  <= {{(LL_OUT_W - HIGH_W) {1'b0}}, spec_high_r};
       o_llo_tag   <= spec_tag_r;
@@ -517,28 +506,40 @@ module kd_ll_port
   a_copy_two_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_llo_valid && !o_llo_last |=> o_llo_valid && o_llo_last);
-  a_first_beat_in_two :
+  a_first_beat_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   tap |-> ##[1:2] (o_llo_valid && !o_llo_last && !o_llo_final));
+                   tap |=> o_llo_valid && !o_llo_last && !o_llo_final);
+  a_final_clear_of_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) final_second_r |-> !tap);
   a_fc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_fc_valid && !o_fc_ready |=> i_fc_valid);
   // A final copy without a poison verdict starts by its fourth cycle, because every four cycles of
-  // one width hold a start cycle. The depth of the final copy queue in kd_ll_join rests on this. At a
-  // switch from x16 to x8 the start cycles are five apart once, so the count starts again there.
+  // one width hold a start cycle. The depth of the final copy queue in kd_ll_join rests on this. Where
+  // the beat pattern changes the count starts again:
+  //   - x16 to x8: the start cycles are five apart once, at the first x8 beat;
+  //   - x8 to x16: x8 beat 3 is no start, because an x16 beat 0 follows, and the start cycles are up
+  //     to seven apart once. That beat 3 is the only one with the tap flag, and it is not checked;
+  //   - the lanes look for flit 0, the only time the tap flag is high in two cycles in a row;
+  //   - an abort, after which the next flit can start at any cycle.
   logic [1:0] final_wait_r;
   kd_width_e last_width_r;
+  logic tap_ahead_r;
+  logic x8_to_x16;
+  assign x8_to_x16 = i_raw_valid && i_raw_width == WIDTH_X8 && i_raw_idx == LAST_BEAT && i_tap_ahead;
   always_ff @(posedge i_clk) begin
     if (i_raw_valid) last_width_r <= i_raw_width;
+    tap_ahead_r <= i_tap_ahead;
   end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_fc_valid || i_fc_hidden || o_fc_ready) final_wait_r <= '0;
     else if (i_raw_valid && i_raw_width != last_width_r) final_wait_r <= '0;
+    else if (x8_to_x16 || (i_tap_ahead && tap_ahead_r) || i_abort) final_wait_r <= '0;
     else if (final_wait_r != 2'd3) final_wait_r <= final_wait_r + 1'b1;
   end
   a_final_within_four :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_fc_valid && !i_fc_hidden && (final_wait_r == 2'd3) |-> o_fc_ready);
+                   i_fc_valid && !i_fc_hidden && (final_wait_r == 2'd3) && !x8_to_x16 |-> o_fc_ready);
 `endif
 
 endmodule

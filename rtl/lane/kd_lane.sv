@@ -20,6 +20,7 @@ module kd_lane
     output kd_fec_e o_rx_fec,
     output kd_width_e o_rx_width,
     output logic [7:0] o_rx_flit_num,
+    output logic o_rx_tap_ahead,  // a raw beat that can carry an LL copy may come in the next cycle
     // receive mode switch from the link layer
     input logic i_rx_sw_valid,
     input kd_mode_t i_rx_sw_mode,
@@ -118,7 +119,8 @@ module kd_lane
       .o_rx_idx          (o_rx_idx),
       .o_rx_fec          (o_rx_fec),
       .o_rx_width        (o_rx_width),
-      .o_rx_flit_num     (o_rx_flit_num)
+      .o_rx_flit_num     (o_rx_flit_num),
+      .o_rx_tap_ahead    (o_rx_tap_ahead)
   );
 
   // ERROR ATTRIBUTION

@@ -35,7 +35,8 @@ module kd_lane_rx
     output logic [BEAT_IDX_W-1:0] o_rx_idx,
     output kd_fec_e o_rx_fec,
     output kd_width_e o_rx_width,
-    output logic [7:0] o_rx_flit_num
+    output logic [7:0] o_rx_flit_num,
+    output logic o_rx_tap_ahead  // a raw beat that can carry an LL copy may come in the next cycle
 );
 
   localparam int unsigned HALF_LANES = DATA_LANES / 2;
@@ -223,6 +224,20 @@ module kd_lane_rx
   assign o_rx_width    = width_r;
   assign o_rx_flit_num = num_r;
 
+  // LL TAP AHEAD
+  // The beat of the next cycle is named from the registers alone, with the mode of a flit that starts
+  // now. While the lanes look for flit 0 its first beat cannot be named, so the flag stays high.
+  kd_width_e ahead_width;
+  logic ahead_beat;
+  logic [BEAT_IDX_W-1:0] ahead_idx;
+
+  assign ahead_width = ((cyc_r == '0) && pend_valid_r && (pend_num_r == flit_num_r + 8'd1)) ?
+      pend_mode_r.width : mode_r.width;
+  assign ahead_beat = (ahead_width == WIDTH_X16) || cyc_r[0];
+  assign ahead_idx = (ahead_width == WIDTH_X16) ? cyc_r[BEAT_IDX_W-1:0] : cyc_r[BEAT_IDX_W:1];
+  assign o_rx_tap_ahead = i_align_en && (!aligned_r || (ahead_beat && ((ahead_idx == '0) ||
+      (ahead_width == WIDTH_X8 && ahead_idx == BEAT_IDX_W'(WIN_BEAT)))));
+
   // FLIT START REPORT
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,6 +286,11 @@ module kd_lane_rx
   a_x8_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r && (mode_r.width == WIDTH_X8) && (o_rx_idx != 2'(FLIT_BEATS - 1)) |=> !valid_r);
+  // the tap flag names every beat that can carry a copy a cycle ahead
+  a_tap_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_rx_tap_ahead |=> !(valid_r && (idx_r == '0 ||
+      (width_r == WIDTH_X8 && idx_r == BEAT_IDX_W'(WIN_BEAT)))));
   a_load_excl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rx_sel_load && i_rx_sel_flit));
 `endif

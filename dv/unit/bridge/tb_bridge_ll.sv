@@ -24,6 +24,9 @@ module tb_bridge_ll;
   kd_beat_t raw_beat;
   logic [BEAT_IDX_W-1:0] raw_idx;
   kd_ll_meta_t ll_meta;
+  kd_ll_meta_t ll_meta2;
+  kd_width_e raw_width = WIDTH_X16;
+  logic tap_ahead;
   logic vd_valid;
   logic [LL_IDX_W-1:0] vd_index;
   logic [LL_TAG_W-1:0] vd_tag;
@@ -73,8 +76,9 @@ module tb_bridge_ll;
       .i_raw_valid (raw_valid),
       .i_raw_beat  (raw_beat),
       .i_raw_idx   (raw_idx),
-      .i_raw_width (WIDTH_X16),
-      .o_ll_meta2  (),
+      .i_raw_width (raw_width),
+      .i_tap_ahead (tap_ahead),
+      .o_ll_meta2  (ll_meta2),
       .o_ll_meta   (ll_meta),
       .i_vd_valid  (vd_valid),
       .i_vd_index  (vd_index),
@@ -122,7 +126,9 @@ module tb_bridge_ll;
 
   typedef struct {
     msg_t        msg;
-    int unsigned due;  // cycle by which the first beat must appear
+    int unsigned due;  // cycle in which the first beat must appear
+    bit          win;  // window copy from raw beat 2
+    bit          x8;
   } copy_t;
 
   typedef struct {
@@ -198,6 +204,24 @@ module tb_bridge_ll;
   int unsigned up_accepts = 0;  // messages accepted in the first cycle of link-up
   bit link_down_seen = 1;
 
+  // widths and the LL window
+  bit win_on = 0;  // raw beat 2 can carry a window at x8
+  bit aborts_on = 1;
+  bit fc_stress = 0;  // most verdicts ask for a final copy
+  int unsigned switch_every = 0;  // flits between width switches, 0 for none
+  kd_width_e flit_width = WIDTH_X16;
+  kd_flit_type_e flit_type;
+  bit flit_win;  // current flit carries a window copy
+  bit win_copy_seen = 0;
+  logic [LL_IDX_W-1:0] win_copy_index;
+  logic [LL_TAG_W-1:0] win_copy_tag;
+  int unsigned win_copies = 0;
+  int unsigned x8_copies = 0;
+  int unsigned switches_to_x8 = 0;
+  int unsigned switches_to_x16 = 0;
+  int unsigned search_left = 0;  // cycles the lanes look for flit 0 before its first beat
+  bit searching = 0;
+
   function automatic bit chance(int unsigned pct);
     return ($urandom_range(0, 99) < pct);
   endfunction
@@ -218,6 +242,7 @@ module tb_bridge_ll;
   endfunction
 
   function automatic kd_llv_reason_e random_reason();
+    if (fc_stress) return chance(60) ? LLV_CORRECTED : LLV_COMMIT;
     case ($urandom_range(
         0, 9
     ))
@@ -243,6 +268,7 @@ module tb_bridge_ll;
     end
     flit_beat = 0;
     cur_copy_seen = 0;
+    win_copy_seen = 0;
     llo_second = 0;
     cut_before_copy = 0;
     ll_shown = 0;
@@ -305,8 +331,10 @@ module tb_bridge_ll;
             end else begin
               automatic copy_t e = spec_expect.pop_front();
               llo_cur = e.msg;
-              if (cycle > e.due) fail("first beat later than 2 cycles after raw beat 0");
-              if (cycle + 2 - e.due > max_first_delay) max_first_delay = cycle + 2 - e.due;
+              // a final copy never delays a speculative one, which the x8 latency budget could not take
+              if (cycle > e.due) fail("first beat later than the cycle after its tap");
+              if (e.x8) x8_copies++;
+              if (cycle + 1 - e.due > max_first_delay) max_first_delay = cycle + 1 - e.due;
               if (pending[llo_index]) fail("copy index still pending");
               pending[llo_index] = 1;
               pending_tag[llo_index] = llo_tag;
@@ -314,7 +342,12 @@ module tb_bridge_ll;
               stale[llo_index] = i_link_down;
               issued[llo_index] = 0;
               expect_aborted[llo_index] = 0;
-              if (cut_before_copy) begin
+              if (e.win) begin
+                win_copy_seen  = 1;
+                win_copy_index = llo_index;
+                win_copy_tag   = llo_tag;
+                win_copies++;
+              end else if (cut_before_copy) begin
                 expect_aborted[llo_index] = 1;
                 cut_before_copy = 0;
                 cut_late++;
@@ -443,6 +476,26 @@ module tb_bridge_ll;
           end
         end
         cur_copy_seen = 0;
+        if (win_on) begin
+          if (ll_meta2.emitted != flit_win) fail("window meta emitted flag");
+          if (flit_win) begin
+            if (!win_copy_seen) fail("window meta without an output copy");
+            else if (ll_meta2.index != win_copy_index || ll_meta2.tag != win_copy_tag)
+              fail("window meta key");
+            else begin
+              automatic verdict_t v;
+              v.index = ll_meta2.index;
+              v.tag = ll_meta2.tag;
+              v.reason = random_reason();
+              v.due = cycle + $urandom_range(4, 38);
+              v.hidden = 0;
+              v.final_msg = random_msg($urandom_range(1, 56));
+              v.final_msg.tag = ll_meta2.tag ^ 8'hA5;
+              vd_sched.push_back(v);
+            end
+          end
+          win_copy_seen = 0;
+        end
       end
       if (i_abort && flit_ll && flit_beat_active) begin
         // copy cut before its last beat
@@ -465,6 +518,9 @@ module tb_bridge_ll;
       tx_block <= 0;
       raw_valid <= 0;
       raw_idx <= '0;
+      tap_ahead <= 0;
+      search_left = 0;
+      searching = 0;
       vd_valid <= 0;
       vd2_valid <= 0;
       fc_valid <= 0;
@@ -499,6 +555,17 @@ module tb_bridge_ll;
       // raw beats from the lane layer
       i_abort   <= 0;
       raw_valid <= 0;
+      // The lanes look for flit 0 for two cycles before its first beat, as the lane layer does for
+      // longer, and name every later beat that can carry a copy a cycle ahead
+      if (!(rx_running && i_rx_en) || req_down) begin
+        searching = 0;
+        search_left = 2;
+      end else if (search_left != 0) begin
+        searching = 1;
+        search_left--;
+      end else begin
+        searching = 0;
+      end
       if (req_down) begin
         // link-down cuts the flit in progress
         req_down = 0;
@@ -510,6 +577,8 @@ module tb_bridge_ll;
         gap_count = 0;
         drop_verdicts = req_drop;
         if (req_drop) vd_sched.delete();
+      end else if (searching) begin
+        // no beat while flit 0 is looked for
       end else if (rx_running && i_rx_en) begin
         gap_count++;
         if (gap_count >= beat_gap) begin
@@ -568,10 +637,39 @@ module tb_bridge_ll;
             raw_beat <= b;
             flit_ll = hdr.ll && (hdr.ftype != FT_CONTROL) &&
                 desc.rsvd == '0 && desc.length != '0 && desc.length <= LL_LEN_W'(LL_BYTES);
+            flit_type = hdr.ftype;
+            flit_win = 0;
             if (flit_ll) begin
               automatic copy_t e;
               e.msg = flit_msg;
-              e.due = cycle + 3;  // observed at the edge that ends the first output cycle
+              e.due = cycle + 2;  // observed at the edge that ends the first output cycle
+              e.win = 0;
+              e.x8 = (flit_width == WIDTH_X8);
+              spec_expect.push_back(e);
+            end
+          end else if (win_on && flit_beat == WIN_BEAT && flit_width == WIDTH_X8 && chance(80)) begin
+            // a window: the header of beat 2 and a descriptor in the layout of beat 0
+            automatic kd_ll_desc_t desc = '0;
+            automatic logic [511:0] b;
+            automatic msg_t wm = random_msg($urandom_range(1, 56));
+            desc.tag = wm.tag;
+            desc.length = wm.len;
+            desc.number = LL_NUM_W'($urandom);
+            if (chance(5)) desc.length = '0;
+            b = '0;
+            for (int k = 0; k < 16; k++) b[32*k+:32] = $urandom;
+            b[31:0] = LL_WIN_HDR;
+            b[63:32] = desc;
+            b[64+:LL_W] = wm.data;
+            raw_beat <= b;
+            // a payload flit of type 1 has no window, whatever its beat 2 holds
+            flit_win = (flit_type != FT_PAYLOAD) && (desc.length != '0);
+            if (flit_win) begin
+              automatic copy_t e;
+              e.msg = wm;
+              e.due = cycle + 2;
+              e.win = 1;
+              e.x8 = 1;
               spec_expect.push_back(e);
             end
           end else begin
@@ -596,15 +694,33 @@ module tb_bridge_ll;
           end
           raw_valid <= 1;
           raw_idx   <= 2'(flit_beat);
+          raw_width <= flit_width;
           flit_beat_active = (flit_beat != 3);
           flit_beat = (flit_beat + 1) % 4;
-        end else if (flit_beat != 0 && chance(2)) begin
+          // Width switch at a flit boundary: an x8 flit follows the last x16 beat after one free
+          // cycle, and an x16 flit follows the last x8 beat in the next cycle
+          if (flit_beat == 0 && switch_every != 0 && $urandom_range(1, switch_every) == 1) begin
+            if (flit_width == WIDTH_X16) begin
+              flit_width = WIDTH_X8;
+              beat_gap = 2;
+              switches_to_x8++;
+            end else begin
+              flit_width = WIDTH_X16;
+              beat_gap = 1;
+              switches_to_x16++;
+            end
+          end
+        end else if (aborts_on && flit_beat != 0 && chance(2)) begin
           // retrain cut between beats
           i_abort <= 1;
           flit_beat = 0;
           gap_count = 0;
         end
       end
+
+      tap_ahead <= searching ||
+          (rx_running && i_rx_en && !req_down && search_left == 0 && gap_count + 1 >= beat_gap &&
+           (flit_beat == 0 || (flit_beat == WIN_BEAT && flit_width == WIDTH_X8)));
 
       // receive model: verdicts out of order, one per cycle on the first lane, and sometimes a second
       // one on the second lane in the same cycle, as a flit with two copies gives them
@@ -765,6 +881,27 @@ module tb_bridge_ll;
     drain_late = 0;
     stop_rx();
     wait_verdicts(2000);
+
+    // Width switches every few flits with the LL window at x8, most verdicts asking for a final copy,
+    // so final copies wait at every switch
+    win_on = 1;
+    aborts_on = 0;
+    fc_stress = 1;
+    switch_every = 3;
+    rx_running = 1;
+    repeat (8000) @(posedge i_clk);
+    stop_rx();
+    switch_every = 0;
+    flit_width = WIDTH_X16;
+    beat_gap = 1;
+    wait_verdicts(2000);
+    win_on = 0;
+    aborts_on = 1;
+    fc_stress = 0;
+    $display("RESULT ll width switches: %0d to x8, %0d to x16, %0d window copies, %0d x8 copies",
+             switches_to_x8, switches_to_x16, win_copies, x8_copies);
+    if (switches_to_x8 == 0 || switches_to_x16 == 0 || win_copies == 0)
+      fail("the width switches or the window were not exercised");
 
     // Reset in mid-traffic
     rx_running = 1;

@@ -396,6 +396,7 @@ module tb_lane_train;
         .o_rx_idx           (rx_idx[s]),
         .o_rx_fec           (rx_fec[s]),
         .o_rx_width         (),
+        .o_rx_tap_ahead     (),
         .o_rx_flit_num      (rx_flit_num[s]),
         .i_rx_sw_valid      (rx_sw_valid[s]),
         .i_rx_sw_mode       (rx_sw_mode[s]),
