@@ -147,6 +147,16 @@ Weaknesses found by reasoning or probes
        to 0.700 of the words by a steady rate of freed lines, weights 4 and 2 get 0.199 and 0.100 on seed
        1. The split that the reasoning predicts was not seen at the ports. The item stays, because the test
        covers one pattern of credit returns only and the assertion on the fill leader is not built.
+   * - LL message taken just before a retrain
+     - LL input is held off while ``tx_en`` is low, but a message accepted in the cycles before the abort
+       of a retrain and not yet placed stays in the holding register (or at x8 is held for its cut
+       window) and goes out in the first LL position after the retrain, so it waits for the whole
+       retrain. ``interface.rst`` says that no accepted message waits more than one slot and does not
+       name retrains. A copy of ``retrain_ll_abort`` that prints the LL latency histogram (seed 1) saw 2
+       to 4 messages per direction over its four retrains take 257 to 287 cycles at x16 and 258 to 288
+       at x8, against at most 13 and 14 for every other message. Either the holding register is
+       flushed at an abort as at a link-down (counted in ``CNT_LL_FLUSH``), or the specification states
+       the exception. No test checks the LL latency across a retrain.
    * - Recovery gap
      - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
        which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
