@@ -894,9 +894,12 @@ attempt at the queue bound (``known_issues.rst``, final copy queue and slot reus
      - The start rule of the LL port lets a final copy start in the cycle before a tap, so its second beat
        meets the first beat of the next speculative copy.
      - high (the port pushed the copy back a cycle, 15 cycles of LL latency at x8)
-     - Final copies start only in the cycles of raw beats 0 and 2 at x16 and of every raw beat at x8,
-       when that beat makes no copy (rows T1 to T4 below).
-     - ``ll_final_latency_x8``
+     - A final copy starts only in the cycles of raw beats 0 and 2 at x16 and of every raw beat at x8,
+       when that beat makes no copy, and only when the lane layer shows no tap in the next cycle. The
+       flag covers the x16 beat 0 that follows x8 beat 3 at a width switch and flit 0 after alignment,
+       where the beat pattern alone let the copy start. ``a_final_clear_of_tap`` and
+       ``a_first_beat_next`` of ``kd_ll_port`` check it (rows T1 to T4 below).
+     - ``ll_final_latency_x8``, ``bridge_ll`` (width switches with final copies waiting)
    * - Q7
      - The count gave at most one entry waiting at x16, but an entry offered a cycle after it is ready and
        started up to 3 cycles later overlaps the next push, so two can wait.
@@ -931,15 +934,17 @@ rows below are the faults and gaps they found.
      - At a switch from x8 to x16 a final copy starts with the last x8 beat, which makes no copy, and its
        second beat meets the first x16 tap.
      - medium
-     - The port keeps pushing the speculative copy back a cycle in that case, which the x16 budget has
-       (13 cycles, 14 with the push). ``interface.rst`` states it.
-     - ``fc_switch_x8_x16``
+     - The lane layer flags every cycle whose next raw beat can carry a copy (``o_rx_tap_ahead`` of
+       ``kd_lane_rx``, high while the lanes look for flit 0), and no final copy starts there. The last x8
+       beat before an x16 flit is then no start, and no speculative copy is delayed.
+     - ``fc_switch_x8_x16``, ``bridge_ll``
    * - T2
-     - At a switch from x16 to x8 two start cycles lie five cycles apart, and from x8 to x16 with the push
-       of T1 up to seven, so ``a_final_within_four`` would fire at a switch.
+     - At a switch from x16 to x8 two start cycles lie five cycles apart, and from x8 to x16 with the fix
+       of T1 seven, so ``a_final_within_four`` would fire at a switch.
      - medium
-     - The assertion pauses for seven cycles after a width change, and ``architecture.rst`` states the
-       longer gaps.
+     - The assertion starts its count again at the first x8 beat and at the x8 beat 3 before an x16 flit
+       (and during the alignment search and at an abort), and ``architecture.rst`` states the longer
+       gaps.
      - ``fc_switch_x16_x8``, ``fc_switch_x8_x16``
    * - T3
      - At x16 one start per 4 cycles meets up to one push per 4 cycles. A hidden final copy whose poison

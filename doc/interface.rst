@@ -708,13 +708,13 @@ It is lost, and the receiver does not know it was sent.
 Final copies need no verdict, and speculative copies have priority on the output. The first beat of a
 speculative copy is on the output 4 cycles after its beat is at the receive pins. While beats arrive, the
 first beat of a final copy is on the output only 4 cycles after beat 0 or 2 at x16, or any beat at x8, is at
-the receive pins, when that beat makes no speculative copy and the output is free. With no beats arriving
-(link down or retrain) a final copy starts in any cycle in which the output is free. Within one width its
-second beat therefore never meets the first beat of a speculative copy, and final copies delay no
-speculative copy. A final copy that owes no poison verdict starts by its fourth waiting cycle, because every
-four cycles of one width hold such a start cycle. At a switch from x16 to x8 two start cycles lie five
-cycles apart once. At a switch from x8 to x16 a final copy started with the last x8 beat can delay the first
-x16 speculative copy by one cycle, which the latency budget at x16 leaves room for.
+the receive pins, when that beat makes no speculative copy, the next beat cannot make one, and the output
+is free. The last x8 beat before an x16 flit is therefore no start, and neither is the cycle before flit 0
+after alignment. With no beats arriving (link down or retrain) a final copy starts in any cycle in which
+the output is free. Its second beat never meets the first beat of a speculative copy, so final copies delay
+no speculative copy. A final copy that owes no poison verdict starts by its fourth waiting cycle, because
+every four cycles of one width hold such a start cycle. At a width switch two start cycles lie five cycles
+apart once (x16 to x8) or seven (x8 to x16).
 
 At x8 a slot of eight cycles can bring two speculative copies of two beats each, so the output can be busy
 in every cycle. With verdicts at the 40-cycle limit at most 12 copies then wait for a verdict, within the
