@@ -416,10 +416,10 @@ from the rates of both sides:
   and the done flag of the slot follows one cycle later. The beat 2 entry is ready at the same time.
 - While raw beats arrive, the LL port starts a final copy only in the cycle of raw beat 0 or 2 at x16, or
   of any raw beat at x8, when that beat makes no tap, the lane layer shows no tap in the next cycle
-  (``o_rx_tap_ahead`` of ``kd_lane_rx``, high also while the lanes look for flit 0), and the second beat of
+  (``o_rx_tap_ahead`` of ``kd_lane_rx``, high throughout the search for flit 0), and the second beat of
   neither a speculative copy nor the previous final copy is due. The second beat of a final copy then never
-  meets a tap, so no speculative copy is delayed. With no raw beats it starts in any cycle in which neither
-  second beat is due. Every four cycles of one width hold a start cycle, so a ready copy starts at the
+  meets a tap, so no speculative copy is delayed. With no raw beats outside the search it starts in any
+  cycle in which neither second beat is due. Every four cycles of one width hold a start cycle, so a ready copy starts at the
   latest in the fourth cycle it waits (``a_final_within_four`` in ``kd_ll_port``). This is the whole stall
   of the output side: at x8 with two speculative copies per slot the output is busy in every cycle, and one
   final copy starts per 4 cycles.

@@ -708,10 +708,11 @@ It is lost, and the receiver does not know it was sent.
 Final copies need no verdict, and speculative copies have priority on the output. The first beat of a
 speculative copy is on the output 4 cycles after its beat is at the receive pins. While beats arrive, the
 first beat of a final copy is on the output only 4 cycles after beat 0 or 2 at x16, or any beat at x8, is at
-the receive pins, when that beat makes no speculative copy, the next beat cannot make one, and the output
-is free. The last x8 beat before an x16 flit is therefore no start, and neither is the cycle before flit 0
-after alignment. With no beats arriving (link down or retrain) a final copy starts in any cycle in which
-the output is free. Its second beat never meets the first beat of a speculative copy, so final copies delay
+the receive pins, when that beat makes no speculative copy, no beat that can make one (beat 0, or beat 2
+at x8) is at the receive pins in the next cycle, and the output is free. The last x8 beat before an x16
+flit is therefore no start. While the receiver looks for flit 0 after training no final copy starts, and
+with no beats arriving otherwise (link down, or a retrain before its alignment) a final copy starts in any
+cycle in which the output is free. Its second beat never meets the first beat of a speculative copy, so final copies delay
 no speculative copy. A final copy that owes no poison verdict starts by its fourth waiting cycle, because
 every four cycles of one width hold such a start cycle. At a width switch two start cycles lie five cycles
 apart once (x16 to x8) or seven (x8 to x16).

@@ -291,6 +291,11 @@ module kd_lane_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_rx_tap_ahead |=> !(valid_r && (idx_r == '0 ||
       (width_r == WIDTH_X8 && idx_r == BEAT_IDX_W'(WIN_BEAT)))));
+  // and while aligned it names no other cycle
+  a_tap_ahead_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rx_tap_ahead && aligned_r |=> valid_r && (idx_r == '0 ||
+      (width_r == WIDTH_X8 && idx_r == BEAT_IDX_W'(WIN_BEAT))));
   a_load_excl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rx_sel_load && i_rx_sel_flit));
 `endif
