@@ -995,3 +995,51 @@ rows below are the faults and gaps they found.
      - low
      - ``interface.rst`` gives both by the cycle in which the beat is at the receive pins.
      - None
+
+The lane layer's tap flag (``o_rx_tap_ahead`` of ``kd_lane_rx``, row T1) is a new signal between two
+units, so it had a review of its own by a reviewer with no part in it, from the requirements, the
+specification and the rule, with a cycle model of the rule (not of the RTL). It found sound: within one
+width the flag removes no start cycle, the start gaps at a switch are 5 cycles (x16 to x8) and 7 (x8 to
+x16), the flag and the taps read one count through FEC switches, reversal, a spare brought in at a flit
+boundary and slips, a switch is announced at least 80 cycles ahead, a full queue drains in about 16 cycles
+at a link-down, and no copy is delayed (13 cycles at x16 and 14 at x8). Whether a copy still waiting when
+the search for flit 0 begins leaves in time was not decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T10
+     - From x8 to x16 with every beat 0 and window owing a final copy and one flit 15 cycles slow, the
+       start vetoed at the last x8 beat is never made up at x16, where the output is busy in every cycle,
+       so the queue holds 8 entries at every push for as long as each x16 flit owes a copy (7 without the
+       veto). One more lost start, for example by a hidden copy, would overflow it.
+     - medium
+     - None in the design. ``known_issues.rst`` lists the missing spare entry, and ``a_fc_no_overflow``
+       checks every simulation. A deeper queue is the fix, in ``kd_ll_join``.
+     - ``fc_switch_x8_x16`` (not aimed at this pattern), ``a_fc_no_overflow``
+   * - T11
+     - Only a model of the flag was tested: ``bridge_ll`` drives the flag itself. Read as the flit whose
+       beat 0 leaves in this cycle, the flag would be low a cycle early, and with the delayed state gone
+       a beat would be lost.
+     - medium
+     - ``a_tap_ahead`` and ``a_tap_ahead_exact`` of ``kd_lane_rx`` check in every top-level simulation
+       that while aligned the flag is high exactly in the cycles before beat 0 and the x8 beat 2.
+     - every top-level test, ``fc_switch_x8_x16``, ``mode_walk``
+   * - T12
+     - The final copy wait check restarts where the flag is high in two cycles in a row, so a flag that
+       is high too often at x8 would leave no start and still keep the check quiet.
+     - medium
+     - ``a_tap_ahead_exact`` catches such a flag in the lane layer.
+     - every top-level test
+   * - T13
+     - ``interface.rst`` said the next beat must not make a copy, which at x8 would rule out every start,
+       and named only the cycle before flit 0, where the flag blocks the whole search for it.
+     - low
+     - ``interface.rst`` names the beats that can make a copy and the search.
+     - None

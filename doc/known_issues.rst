@@ -155,6 +155,12 @@ Weaknesses found by reasoning or probes
        to 0.700 of the words by a steady rate of freed lines, weights 4 and 2 get 0.199 and 0.100 on seed
        1. The split that the reasoning predicts was not seen at the ports. The item stays, because the test
        covers one pattern of credit returns only and the assertion on the fill leader is not built.
+   * - Final copy queue at a switch from x8 to x16
+     - With every beat 0 and window owing a final copy and one flit 15 cycles slow ahead of a switch from
+       x8 to x16, a cycle model of the start rule fills the 8-entry queue at every push for as long as every
+       x16 flit owes a copy (``design_review.rst``, T10). One more lost start, for example by a hidden copy,
+       would overflow it and lose a final copy. No test aims at that pattern. ``a_fc_no_overflow`` checks
+       every simulation, and the mixed-width count is not worked through (``architecture.rst``).
    * - Recovery gap
      - A NAK that is lost, or a replay whose first flit fails again, is recovered only by the replay timer,
        which costs up to ``REPLAY_TIMEOUT`` plus 32 cycles per loss. The reset value is 384 cycles, about two
