@@ -1520,7 +1520,7 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_link_tx``
      - 3,413 (``make synth`` of the module, commit 446e3a5)
      - 1,587
-     - pass on commit 4b4f047
+     - pass on commit 024ee13; passed before on 4b4f047
    * - ``kd_pack_assembly``
      - ``kd_link_tx``
      - 26,888 (``make synth`` of the module, commit 446e3a5)
@@ -1848,14 +1848,15 @@ with other jobs.
      - pass
      - ef3311b
    * - ``kd_pack_slot``
-     - 3,413 after synthesis, 5,134 after repair (119 hold buffers)
-     - 463, 26%
-     - +190.4 / +497.0
-     - +29.0 / +12.6
+     - 3,372 after synthesis, 5,008 after repair (24 hold buffers)
+     - 452, 26%
+     - +234.6 / +515.0
+     - +44.2 / +15.1
      - 0
      - pass at ``CORE_UTILIZATION`` 20 with pins on two
-       layer pairs
-     - 4b4f047
+       layer pairs (LL input held off while ``tx_en`` is
+       low; passed before on 4b4f047)
+     - 024ee13
    * - ``kd_rs_enc``
      - 13,540 after synthesis
      - 2,059, 41% placed

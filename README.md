@@ -211,7 +211,7 @@ slack:
 | `kd_stream` | +339.5 / +567.4 ps | +30.3 / +15.9 ps | cf8b963 (RTL of 1d72e96) |
 | `kd_rs_flitbuf` | +267.0 / +306.6 ps | +25.9 / +8.2 ps | ef3311b (third attempt, falling-edge write port) |
 | `kd_rs_chien` | +539.9 / +991.0 ps | +45.6 / +15.2 ps | ef3311b |
-| `kd_pack_slot` | +190.4 / +497.0 ps | +29.0 / +12.6 ps | 4b4f047 |
+| `kd_pack_slot` | +234.6 / +515.0 ps | +44.2 / +15.1 ps | 024ee13 (LL input held off while `tx_en` is low; passed before on 4b4f047) |
 | `kd_rs_enc` | +149.3 / +399.8 ps | +47.7 / +23.5 ps | 1aaa0b4 (second attempt, port budgets of `kd_tx_fec`) |
 | `kd_tx_msgq` | +101.8 / +226.2 ps | +37.2 / +17.7 ps | 1b18226 (write address and data on the falling edge, enable on the rising edge) |
 | `kd_rs_bm_stage` | +328.7 / +887.4 ps | +70.0 / +17.9 ps | 26ea14e (stages 0 and 1 of `kd_rs_bm`) |
