@@ -252,6 +252,20 @@ module tb_bridge_ll;
     endcase
   endfunction
 
+  // Verdict of an emitted copy, due 4 to 38 cycles on, with a final copy whose tag differs by a mask
+  function automatic void schedule_verdict(logic [LL_IDX_W-1:0] index, logic [LL_TAG_W-1:0] tag,
+                                           logic [LL_TAG_W-1:0] final_mask);
+    verdict_t v;
+    v.index = index;
+    v.tag = tag;
+    v.reason = random_reason();
+    v.due = cycle + $urandom_range(4, 38);
+    v.hidden = 0;
+    v.final_msg = random_msg($urandom_range(1, 56));
+    v.final_msg.tag = tag ^ final_mask;
+    vd_sched.push_back(v);
+  endfunction
+
   function automatic void clear_all();
     held.delete();
     spec_expect.delete();
@@ -463,17 +477,7 @@ module tb_bridge_ll;
         if (flit_ll) begin
           if (!cur_copy_seen) fail("meta without an output copy");
           else if (ll_meta.index != cur_copy_index || ll_meta.tag != cur_copy_tag) fail("meta key");
-          else if (!drop_verdicts) begin
-            automatic verdict_t v;
-            v.index = ll_meta.index;
-            v.tag = ll_meta.tag;
-            v.reason = random_reason();
-            v.due = cycle + $urandom_range(4, 38);
-            v.hidden = 0;
-            v.final_msg = random_msg($urandom_range(1, 56));
-            v.final_msg.tag = ll_meta.tag ^ 8'h5A;
-            vd_sched.push_back(v);
-          end
+          else if (!drop_verdicts) schedule_verdict(ll_meta.index, ll_meta.tag, 8'h5A);
         end
         cur_copy_seen = 0;
         if (win_on) begin
@@ -482,17 +486,7 @@ module tb_bridge_ll;
             if (!win_copy_seen) fail("window meta without an output copy");
             else if (ll_meta2.index != win_copy_index || ll_meta2.tag != win_copy_tag)
               fail("window meta key");
-            else begin
-              automatic verdict_t v;
-              v.index = ll_meta2.index;
-              v.tag = ll_meta2.tag;
-              v.reason = random_reason();
-              v.due = cycle + $urandom_range(4, 38);
-              v.hidden = 0;
-              v.final_msg = random_msg($urandom_range(1, 56));
-              v.final_msg.tag = ll_meta2.tag ^ 8'hA5;
-              vd_sched.push_back(v);
-            end
+            else schedule_verdict(ll_meta2.index, ll_meta2.tag, 8'hA5);
           end
           win_copy_seen = 0;
         end

@@ -811,6 +811,17 @@ module tb_link_tx_packer;
     init <= 1'b0;
   endtask
 
+  // Mode switch under traffic, checked against the transmit mode once done
+  task automatic switch_mode(kd_mode_t m);
+    sw_mode <= m;
+    sw_req  <= 1'b1;
+    @(posedge clk);
+    sw_req <= 1'b0;
+    wait (sw_done);
+    @(posedge clk);
+    if (tx_mode != sw_mode) fail("mode after switch");
+  endtask
+
   task automatic link_up(kd_mode_t m);
     mode  <= m;
     tx_en <= 1'b1;
@@ -1422,13 +1433,7 @@ module tb_link_tx_packer;
         repeat (6000) @(posedge clk);
         traffic(8'b1111_0000, 1016, 1032);
         repeat (6000) @(posedge clk);
-        sw_mode <= '{WIDTH_X8, kd_fec_e'(r % 3)};
-        sw_req  <= 1'b1;
-        @(posedge clk);
-        sw_req <= 1'b0;
-        wait (sw_done);
-        @(posedge clk);
-        if (tx_mode != sw_mode) fail("mode after switch");
+        switch_mode('{WIDTH_X8, kd_fec_e'(r % 3)});
       end
       drain();
       ll_pct = 0;
@@ -1559,13 +1564,7 @@ module tb_link_tx_packer;
       ack_pct = 5;
       for (int r = 0; r < 6; r++) begin
         repeat (4000) @(posedge clk);
-        sw_mode <= '{(r % 2 == 0) ? WIDTH_X16 : WIDTH_X8, kd_fec_e'((r + 1) % 3)};
-        sw_req  <= 1'b1;
-        @(posedge clk);
-        sw_req <= 1'b0;
-        wait (sw_done);
-        @(posedge clk);
-        if (tx_mode != sw_mode) fail("mode after switch");
+        switch_mode('{(r % 2 == 0) ? WIDTH_X16 : WIDTH_X8, kd_fec_e'((r + 1) % 3)});
       end
       repeat (3000) @(posedge clk);
 
