@@ -1430,8 +1430,8 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - whole
      - 6,688
      - 2,286
-     - pass on commit f42071e (with the LL window at x8); passed
-       before on 376249f
+     - pass on commit 50b39d8 (final copy start cycles);
+       passed before on f42071e and 376249f
    * - ``kd_train``
      - whole
      - 11,512
@@ -1729,13 +1729,15 @@ with other jobs.
      - pass
      - 170c83e
    * - ``kd_ll_port``
-     - 6,925 after synthesis, 11,394 after repair (1,793 hold buffers, 821 tap cells)
-     - 1,435, 26%
-     - +416.3 / +605.4
-     - +21.1 / +9.8
+     - 6,739 after synthesis, 10,615 after repair (4 hold buffers)
+     - 1,297, 26%
+     - +303.1 / +560.5
+     - +11.1 / +4.6
      - 0
-     - pass at ``CORE_UTILIZATION`` 20
-     - 376249f
+     - pass at ``CORE_UTILIZATION`` 20 (final copy start
+       cycles and the tap flag of the lane layer; passed
+       before on 376249f and f42071e)
+     - 50b39d8
    * - ``kd_train``
      - 11,470 after synthesis, 12,165 after repair (218 hold buffers, 689 tap and end caps)
      - 1,618, 42%

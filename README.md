@@ -204,7 +204,7 @@ slack:
 | `kd_rs_syndrome` | +728.7 / +1,082.5 ps | +41.5 / +17.6 ps | 170c83e |
 | `kd_deskew` | +651.3 / +1,211.7 ps | +13.9 / +6.9 ps | f684096 (second attempt, RTL of 170c83e) |
 | `kd_retry` | +352.7 / +348.3 ps | +66.7 / +28.9 ps | f42071e (every write enable on the rising edge; passed before on c7d15cd) |
-| `kd_ll_port` | +289.8 / +542.8 ps | +18.0 / +8.5 ps | f42071e (with the LL window at x8; passed before on 376249f) |
+| `kd_ll_port` | +303.1 / +560.5 ps | +11.1 / +4.6 ps | 50b39d8 (final copy start cycles and the tap flag of the lane layer; passed before on f42071e) |
 | `kd_credit_report` | +540.8 / +668.6 ps | +35.3 / +22.1 ps | 1d72e96 |
 | `kd_lane_err` | +990.0 / +1,230.4 ps | +43.2 / +17.8 ps | 1d72e96 |
 | `kd_train` | +377.7 / +627.2 ps | +29.7 / +15.9 ps | 1d72e96 |
