@@ -1464,7 +1464,9 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_lane``
      - 21,588
      - 1,305
-     - not finished on commit bd84475 (detailed routing)
+     - not finished on commit bd84475 (detailed routing), nor on
+       50b39d8 with the tap flag (stopped at 9,578 violations at
+       90% of the first iteration to free memory)
    * - ``kd_lane_tx``
      - ``kd_lane``
      - 18,956
