@@ -405,50 +405,68 @@ decoder:
    * - ``u_forney``
      - +1,081.8
 
-For the whole design the same report gives, per unit instance, on commit b188e6e and, for comparison, on
-commit 170c83e:
+For the whole design the same report gives, per unit instance, on commit 50b39d8 and, for comparison, on
+commits b188e6e and 170c83e:
 
 .. list-table::
    :header-rows: 1
 
    * - instance of ``kd_adapter``
+     - worst slack on 50b39d8 (ps)
      - worst slack on b188e6e (ps)
      - worst slack on 170c83e (ps)
    * - ``u_link_rx``
+     - +172.5
      - +71.6
      - +503.0
    * - ``u_rs_dec``
+     - +43.7
      - +93.4
      - +92.4
    * - outputs and registers of the top level
+     - +250.5
      - +220.2
      - -48.6
    * - ``u_regs``
+     - +317.0
      - +286.6
      - +60.9
    * - ``u_link_tx``
+     - +399.6
      - +318.7
      - +238.0
    * - ``u_tx_fec``
+     - +509.5
      - +545.7
      - +548.4
    * - ``u_axi_bridge``
+     - +558.2
      - +603.8
      - +651.0
    * - ``u_lane``
+     - +742.7
      - +729.8
      - +810.1
    * - ``u_ll_port``
+     - +847.0
      - +834.1
      - +366.0
    * - ``u_train``
+     - +971.1
      - +955.8
      - +960.1
    * - ``u_stream``
      - +1,101.7
      - +1,101.7
+     - +1,101.7
 
-The run on commit b188e6e meets setup with +71.6 ps and took 39 minutes, with at most 3.6 GB resident.
+The run on commit 50b39d8, with the three-stage solver, the offers that count arrived credit and the
+final copy start cycles, meets setup with +43.7 ps (988,078 cells, 158,714.3 um2) and took 1 hour 20
+minutes with ``NUM_CORES=2`` on a shared machine, with at most 2.7 GB resident. Its worst paths run from a
+log register of fast path 1 to the short flit mask of the flit buffer (36 levels), the kind of path of the
+decoder's own run. Its hold slack before placement is -17.4 ps, at the input-fed register of
+``kd_credit_report`` that the known issues list. The run on commit b188e6e meets setup with +71.6 ps and
+took 39 minutes, with at most 3.6 GB resident.
 Its worst paths run from a register of ``kd_rx_order`` through its flit decision (``i_slot_deliver`` of
 the unpacker, which arrives 873.3 ps after the clock on commit 5267e2e by ``make budget``) and the line
 plan of ``kd_rx_unpack`` into the plan register (42 levels). That path came with the line plan. ``make
