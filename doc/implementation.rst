@@ -464,8 +464,8 @@ The run on commit 50b39d8, with the three-stage solver, the offers that count ar
 final copy start cycles, meets setup with +43.7 ps (988,078 cells, 158,714.3 um2) and took 1 hour 20
 minutes with ``NUM_CORES=2`` on a shared machine, with at most 2.7 GB resident. Its worst paths run from a
 log register of fast path 1 to the short flit mask of the flit buffer (36 levels), the kind of path of the
-decoder's own run. Its hold slack before placement is -17.4 ps, at the input-fed register of
-``kd_credit_report`` that the known issues list. The run on commit b188e6e meets setup with +71.6 ps and
+decoder's own run. Its worst hold slack before placement is -17.4 ps (the report does not name the
+path), which the hold repair of a layout must cover. The run on commit b188e6e meets setup with +71.6 ps and
 took 39 minutes, with at most 3.6 GB resident.
 Its worst paths run from a register of ``kd_rx_order`` through its flit decision (``i_slot_deliver`` of
 the unpacker, which arrives 873.3 ps after the clock on commit 5267e2e by ``make budget``) and the line
