@@ -39,6 +39,35 @@ Failing tests and missed targets
        as correctable. The test passes on the RTL before the three-stage solver and fails after it. Not
        yet traced: either the solver accepts a pattern it should refuse, or a misread flit can decode to
        a codeword and the test's expectation is too strict.
+   * - ``fc_switch_x8_x16``, ``fc_switch_x16_x8``
+     - ``a_final_within_four`` of ``kd_ll_port`` fires at the receiver 20 or 21 cycles after the first x16
+       flit of a switch from x8 to x16 leaves the sender, with LL in every cycle and every message owing
+       a final copy. This happens at the first such switch on seeds 1 to 3 (seed 1: cycle 3,864 on A in
+       ``fc_switch_x8_x16``, cycle 6,925 on B in ``fc_switch_x16_x8``). At x8 the LL output carries a
+       speculative and a final copy in turn in every cycle. Once the first x16 flit has reached the
+       receiver, the output stays idle for a cycle while two copies poisoned with reason 1 four or five
+       cycles earlier still wait for their final copies, and the assertion reports a ready final copy
+       that has not started by the fourth cycle it waits. Not yet traced. The tests stop at the assertion, so they measure no latency or queue
+       figures.
+   * - ``retrain_peer_align``
+     - An LL message taken in the last cycles before an abort is kept through the retrain and placed
+       after it, 305 to 387 cycles after its handshake, or about 777 cycles when a second retrain comes
+       before the link is up again. On A the message is taken in the cycle of the ``CTRL.RETRAIN``
+       access phase or the next one, one or two cycles before ``o_link_up`` falls. On B it is taken
+       three cycles before its ``o_link_up`` falls. Seed 1 has 21 such messages (A takes one at cycle 882
+       that comes out 386 cycles later, B one at cycle 926 that comes out 307 cycles later), and seeds 2
+       and 3 have 22 and 19. This breaks the 14-cycle limit and the rule that no accepted message waits
+       more than one slot. The specification keeps a message through a retrain only for a held window
+       message, and a link-down flushes the holding register, so either the retrain must drop or abort
+       such a message or the specification must state the wait. No handshake came while an adapter
+       sent no flits.
+   * - ``bringup_ready_lost``
+     - With B's READY lost in the bring-up, B sends flits from cycle 454 and A only from cycle 882, after
+       B sends READY again. Bulk from B to A is then lost and misframed. On seed 1, at cycle 1,009, A's
+       manager port issues an AW (ID 40, address 0xf9318e0f11f57bef) that B's subordinate never took,
+       and stream packets of every channel go missing. Seeds 2 and 3 fail the same way from cycles
+       1,005 and 1,028. The first error comes before the test's retrain, and the loss is the same with
+       ``+NO_LL``. Not yet traced.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
        register files, 40,724.9 um2). Its timing before placement shows -17.4 ps of hold slack on a

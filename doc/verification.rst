@@ -339,6 +339,38 @@ Top-level tests
        is delivered exactly once, ``CNT_CORRECTED`` equals the symbols the lane model corrupted, no
        replay, retrain or link-down, and final copies, hidden and spurious messages and slow-path
        verdicts all occur in each direction (at x8 also final copies and hidden messages of the window)
+   * - ``fc_switch_x8_x16``, ``fc_switch_x16_x8``
+     - final copies across width switches: 16 parity, LL offered in every cycle both ways, saturated
+       bulk, and 1 to t corrections in each codeword of every flit in beat 0 and, at x8, in beat 2, so
+       that every message owes a final copy. The bytes that decide whether a raw beat qualifies (byte 0,
+       byte 5 and bytes 128 to 131 and 133) are left out, so every message keeps its speculative copy.
+       Three round trips between x8 and x16, starting at x8 or at x16
+     - LL latency at most 14 cycles, the LL monitor's pairing checks on the output beats, one verdict
+       per speculative copy, every final copy and every message delivered exactly once, peak occupancy
+       of the final copy queue printed and at most 8, no replay, retrain or link-down
+   * - ``fc_hidden_x16``, ``fc_hidden_x8``
+     - 16 parity, LL offered in every cycle both ways, saturated bulk, one symbol in message byte 0 of
+       every flit (flit byte 8, and 136 at x8), and in every tenth flit the LL bit flipped (and at x8
+       the window header length changed), for 12,000 cycles
+     - peak occupancy of the final copy queue printed as in ``ll_fc_stress``, hidden messages occur,
+       and the checks of ``fc_switch_x8_x16`` except the latency, which a hidden message cannot meet.
+       With LL in every slot every flit carries a message, so the flipped bit only hides messages and
+       no spurious copy occurs
+   * - ``retrain_peer_align``
+     - ``CTRL.RETRAIN`` of A written while A is up and B still aligns, at offsets of 0 to 35 cycles
+       after A came up, in the first bring-up, in a bring-up after a link-down and in six retrains.
+       B's READY is lost each time, so that B sends flits a resend period before A does.
+       ``PHY_DLY=32``, LL offered in every cycle both ways, no bulk
+     - no LL handshake unless the adapter has a flit start at its pins in the slot before or within 8
+       cycles after it. Every accepted message is delivered once within 14 cycles, or its one copy
+       gets one poison, or it has no copy and either reached the peer's pins while the peer's
+       ``o_link_up`` was low or never reached the pins while the sender stopped its flits within 12
+       cycles of the handshake
+   * - ``bringup_ready_lost``
+     - B's READY lost in the bring-up, so B sends flits and takes bulk for a resend period before A's
+       transmitter starts, then a retrain of A with B's READY lost again. ``PHY_DLY=32``, saturated
+       AXI and stream traffic, LL in 30% of the cycles
+     - nothing lost, duplicated or reordered, no link-down
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the

@@ -51,6 +51,7 @@ class kd_flit_rec;
   kd_ll_msg msg;  // LL message placed in this flit, set by the LL scoreboard
   kd_ll_msg msg2;  // the same for the window of an x8 flit
   bit num_restart;  // first LL flit since a bring-up, whose message number must be 0
+  longint unsigned restart_at;  // PARAM of that bring-up
 
   function new();
     clean = new();
@@ -241,6 +242,7 @@ class kd_lane_model;
   int unsigned n_read_twice_ll;
   int unsigned n_read_twice_idle_ll;
   bit ll_num_restart;
+  longint unsigned ll_restart_at;
 
   // FAULTS
   bit err_en;
@@ -274,6 +276,24 @@ class kd_lane_model;
   int unsigned n_ll_faults[LF_KINDS];
   int plan_cw[2];  // symbols planned in each codeword of the current flit
   bit [31:0] cur_desc;  // word 1 of the current flit as sent
+
+  // CORRECTIONS IN THE LL BYTES OF EVERY FLIT
+  // ll_span_permille of the flits get 1 to t symbols in each codeword, drawn from beat 0 and, in a flit
+  // sent at x8, from beat 2 as well. Codeword A takes its first symbol from beat 0 and codeword B from
+  // beat 2 at x8, so both LL positions owe a final copy. The bytes that decide whether a raw beat
+  // qualifies for a copy are left alone, so that every message keeps its speculative copy.
+  int ll_span_permille;
+  int unsigned n_span_flits;
+
+  // PINNED SYMBOLS
+  // One symbol at each of pin_bytes in every flit, and in every ll_flip_every-th flit the LL bit
+  // flipped and, at x8, the window header length changed. A flip that sets the LL bit also writes a
+  // valid length, so that the spurious copy is certain.
+  int pin_bytes[$];
+  int ll_flip_every;
+  int unsigned ll_flip_count;
+  int unsigned n_ll_flips;
+  int unsigned n_ll_sets;
 
   // SLOW FLITS AHEAD OF FAST ONES
   // A flit with 3 to t errors in both codewords, drawn at sym_permille, is followed by 2 to 6 flits
@@ -571,6 +591,7 @@ class kd_lane_model;
     if (tx_vif.sb_tx_valid && sb_byte == 0 && tx_vif.sb_tx_data == SB_PARAM) begin
       param_sent = 1;
       ll_num_restart = 1;
+      ll_restart_at  = now;
     end
     sb_byte = tx_vif.sb_tx_valid ? (sb_byte + 1) % SB_MSG_BYTES : 0;
     sb_prev_valid = tx_vif.sb_tx_valid;
@@ -847,6 +868,57 @@ class kd_lane_model;
     n_ll_faults[kind]++;
   endfunction
 
+  // Header type and LL bit, descriptor length, window header and window length
+  function bit qualify_byte(int p);
+    return p == 0 || p == 5 || (p >= 128 && p <= 131) || p == 133;
+  endfunction
+
+  // One symbol of codeword cw in the 64 bytes from lo, avoiding the symbols already used
+  function void add_symbol_in(int cw, int lo, ref bit used[256]);
+    int p;
+    int guard;
+    guard = 0;
+    do begin
+      p = lo + 2 * int'(rng.below(32)) + cw;
+      guard++;
+    end while ((used[p] || qualify_byte(p)) && guard < 1000);
+    aim_symbol(p, rng.nonzero_byte(), used);
+  endfunction
+
+  function void plan_ll_span(int tt, ref bit used[256]);
+    int n;
+    int lo;
+    bit wide;
+    wide = cur.width == 1;
+    for (int cw = 0; cw < 2; cw++) begin
+      n = rng.range(1, tt) - plan_cw[cw];
+      for (int k = 0; k < n; k++) begin
+        if (k == 0) lo = (wide && cw == 1) ? 128 : 0;
+        else lo = (wide && rng.chance(1, 2)) ? 128 : 0;
+        add_symbol_in(cw, lo, used);
+      end
+    end
+    n_span_flits++;
+  endfunction
+
+  function void plan_pinned(bit [31:0] hdr, ref bit used[256]);
+    byte unsigned length;
+    foreach (pin_bytes[i])
+      if ((pin_bytes[i] < 128 || cur.width == 1) && !used[pin_bytes[i]])
+        aim_symbol(pin_bytes[i], rng.nonzero_byte(), used);
+    if (ll_flip_every == 0) return;
+    ll_flip_count++;
+    if (ll_flip_count % ll_flip_every != 0) return;
+    aim_symbol(0, 8'h04, used);
+    if (!hdr[2]) begin
+      length = byte'(rng.range(1, 56));
+      if (cur_desc[15:8] != length) aim_symbol(5, cur_desc[15:8] ^ length, used);
+      n_ll_sets++;
+    end
+    if (cur.width == 1) aim_symbol(129, rng.nonzero_byte(), used);
+    n_ll_flips++;
+  endfunction
+
   // A slow flit drawn at sym_permille, then a run of fast ones; aimed symbols count against t
   function void plan_slow_fast(int tt, ref bit used[256]);
     int n;
@@ -938,6 +1010,8 @@ class kd_lane_model;
     end
 
     if (ll_fault_permille > 0 || spurious_permille > 0) plan_ll_fault(hdr, used);
+    if (tt > 0 && (pin_bytes.size() > 0 || ll_flip_every > 0)) plan_pinned(hdr, used);
+    if (tt > 0 && ll_span_permille > 0 && rng.chance(ll_span_permille, 1000)) plan_ll_span(tt, used);
 
     // random symbol errors
     if (slow_fast) begin
@@ -1027,7 +1101,10 @@ class kd_lane_model;
                  ));
     end
     r.num_restart = ll_num_restart && (r.clean.ll() || (r.width == 1 && r.clean.win()));
-    if (r.num_restart) ll_num_restart = 0;
+    if (r.num_restart) begin
+      ll_num_restart = 0;
+      r.restart_at   = ll_restart_at;
+    end
     if (!found) begin
       r.cut = 1;
       n_cut++;

@@ -198,11 +198,13 @@ class kd_ll_sb;
     bit clean_ll;
     bit [31:0] desc;
     int unsigned flushed;
+    int unsigned flushed_new;  // accepted since the bring-up of a restart flit
     int base;
     base = (pos == 2) ? 128 : 0;
     clean_ll = (pos == 2) ? (r.width == 1 && r.clean.win()) : r.clean.ll();
     m = null;
     flushed = n_flushed;
+    flushed_new = 0;
     if (clean_ll && !r.cut) begin
       desc = r.clean.word(base / 4 + 1);
       if (desc[15:14] != 0)
@@ -214,6 +216,7 @@ class kd_ll_sb;
         if (m.disrupted) begin
           void'(sent_q.pop_front());
           n_flushed++;
+          if (m.t_acc >= r.restart_at) flushed_new++;
           m = null;
           continue;
         end
@@ -256,7 +259,8 @@ class kd_ll_sb;
         end
       end
     end
-    if (clean_ll) check_number(r, r.clean.word(base / 4 + 1), int'(n_flushed - flushed));
+    if (clean_ll)
+      check_number(r, r.clean.word(base / 4 + 1), int'(n_flushed - flushed), int'(flushed_new));
 
     queue_exp(r, m, pos);
     return m;
@@ -279,8 +283,9 @@ class kd_ll_sb;
   // Every LL flit the transmitter sends carries the next message number. A message lost in a flit
   // cut by a retrain or a link-down used its number too, whether or not the flit reached the pins,
   // so the count may skip one number per accepted message lost since the last placement. A cut flit
-  // seen at the pins only moves the count on.
-  function void check_number(kd_flit_rec r, bit [31:0] desc, int lost);
+  // seen at the pins only moves the count on. After a bring-up only the messages lost since its
+  // PARAM count.
+  function void check_number(kd_flit_rec r, bit [31:0] desc, int lost, int lost_new);
     int num;
     int skip;
     num  = int'(desc[31:16]);
@@ -290,7 +295,7 @@ class kd_ll_sb;
       r.num_restart = 0;
       num_known = 1;
       next_num  = 0;
-      lost      = 0;
+      lost      = lost_new;
     end
     if (r.cut) begin
       if (num_known && num == next_num) next_num = (num + 1) % 65536;

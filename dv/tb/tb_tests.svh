@@ -81,6 +81,7 @@ class kd_tests;
         if (!found) run_corner(name, found);
         if (!found) run_aimed(name, found);
         if (!found) run_window(name, found);
+        if (!found) run_fc_review(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1453,4 +1454,5 @@ class kd_tests;
   `include "tb_tests_corner.svh"
   `include "tb_tests_aimed.svh"
   `include "tb_tests_window.svh"
+  `include "tb_tests_fc_review.svh"
 endclass
