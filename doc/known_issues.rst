@@ -33,7 +33,9 @@ Failing tests and missed targets
        cycles. It misses the 14-cycle LL latency. An abort by lost alignment or by the peer cannot be
        foreseen, so only a flush at the abort, counted in ``CNT_LL_FLUSH``, would keep the limit for every
        delivered message, at the cost of losing the message. ``retrain_ll_offer`` checks that the message
-       is delivered once.
+       is delivered once. ``retrain_peer_align`` fails on it: with PHY_DLY of 32 and a second retrain
+       before the link is up again, such messages come out 305 to 387 cycles after their handshake, or
+       about 777, 19 to 22 of them on each of seeds 1 to 3.
    * - ``ll_slot_slip.s2``
      - On the B to A side the copy of flit 2545, read across a slip one cycle into the flit, gets a
        poison with reason 3 where reason 2 is expected, and ``CNT_UNCORR`` of A is 3 with 4 reads
@@ -41,6 +43,14 @@ Failing tests and missed targets
        as correctable. The test passes on the RTL before the three-stage solver and fails after it. Not
        yet traced: either the solver accepts a pattern it should refuse, or a misread flit can decode to
        a codeword and the test's expectation is too strict.
+   * - ``bringup_ready_lost``
+     - With B's READY lost in the bring-up, B sends flits from cycle 454 and A only from cycle 882, after
+       B sends READY again. Bulk from B to A is then lost and misframed. On seed 1, at cycle 1,009, A's
+       manager port issues an AW (ID 40, address 0xf9318e0f11f57bef) that B's subordinate never took,
+       and stream packets of every channel go missing. Seeds 2 and 3 fail the same way from cycles
+       1,005 and 1,028. The first error comes before the test's retrain, and the loss is the same with
+       ``+NO_LL``. Not yet traced, so it stands as a suspected data fault of bring-up: whether the
+       design or the testbench's expectation for a one-sided start is wrong has not been decided.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
        register files, 40,724.9 um2). Its timing before placement shows -17.4 ps of hold slack on a
