@@ -120,9 +120,9 @@ name ends in `.req` (top-level tests at `PHY_DLY=8` unless the test sets its own
 | fresh LL messages in replayed flits aborted as repeats | 0 (287 committed) | 0 | `make test TEST=ll_in_replayed_flit` |
 | LL verdict after the decoder status | 2 cycles | 2 (budget) | `make test TEST=link_rx_random` |
 | peak occupancy of the final copy queue of the LL joiner under LL stress with aimed faults and FEC switches, x8 and x16 | 5 and 2 of 8 entries (4 and 2 on one of seeds 1 to 3) | none stated (6 derived in `architecture.rst`) | `make test TEST=ll_fc_stress_x8` and `TEST=ll_fc_stress` |
-| RTL line and branch coverage over the passing tests | 99.4% (4,303 of 4,327) and 98.3% (15,360 of 15,633), commit b188e6e | 90% | `make coverage` |
+| RTL line and branch coverage over the passing tests | 98.9% (4,362 of 4,409) and 97.7% (15,735 of 16,102), commit a156d43 | 90% | `make coverage` |
 | test plan cover points hit | 61 of 61 | all | `make coverage` |
-| mutants killed, proved equivalent, waived, open (30 rows) | 23, 6, 1, 0 (commit b188e6e) | all killed or proved, at most 2 waived | `make mutants` |
+| mutants killed, proved equivalent, waived, open (30 rows) | 23, 6, 1, 0 (commit a156d43) | all killed or proved, at most 2 waived | `make mutants` |
 
 The seed sweep (`python3 scripts/seed_sweep.py --seeds 1-10`) ran every top-level test of commit 376249f
 on seeds 1 to 10, 654 runs in all (a test with a fixed seed in `dv/tests.list` runs once). 620 passed, 31
