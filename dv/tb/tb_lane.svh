@@ -811,20 +811,6 @@ class kd_lane_model;
     end
   endfunction
 
-  // One symbol of codeword cw in bytes 0 to 63, where a correction poisons the beat 0 copy
-  function void add_low_symbol(int cw, ref bit used[256]);
-    int p;
-    int guard;
-    guard = 0;
-    do begin
-      p = 2 * int'(rng.below(32)) + cw;
-      guard++;
-    end while (used[p] && guard < 1000);
-    used[p] = 1;
-    plan_cw[cw]++;
-    add_hit(p, rng.nonzero_byte());
-  endfunction
-
   // One aimed symbol at flit byte p
   function void aim_symbol(int p, byte unsigned val, ref bit used[256]);
     used[p] = 1;
@@ -889,15 +875,16 @@ class kd_lane_model;
     return p == 0 || p == 5 || (p >= 128 && p <= 131) || p == 133;
   endfunction
 
-  // One symbol of codeword cw in the 64 bytes from lo, avoiding the symbols already used
-  function void add_symbol_in(int cw, int lo, ref bit used[256]);
+  // One symbol of codeword cw in the 64 bytes from lo, avoiding the symbols already used and, with
+  // spare_qualify, the bytes that decide whether a raw beat qualifies for a copy
+  function void add_symbol_in(int cw, int lo, bit spare_qualify, ref bit used[256]);
     int p;
     int guard;
     guard = 0;
     do begin
       p = lo + 2 * int'(rng.below(32)) + cw;
       guard++;
-    end while ((used[p] || qualify_byte(p)) && guard < 1000);
+    end while ((used[p] || (spare_qualify && qualify_byte(p))) && guard < 1000);
     aim_symbol(p, rng.nonzero_byte(), used);
   endfunction
 
@@ -911,7 +898,7 @@ class kd_lane_model;
       for (int k = 0; k < n; k++) begin
         if (k == 0) lo = (wide && cw == 1) ? 128 : 0;
         else lo = (wide && rng.chance(1, 2)) ? 128 : 0;
-        add_symbol_in(cw, lo, used);
+        add_symbol_in(cw, lo, 1, used);
       end
     end
     n_span_flits++;
@@ -1040,7 +1027,7 @@ class kd_lane_model;
         n = rng.range(sym_min, sym_max);
         if (sym_cap_t && tt > 0 && n > tt) n = tt;
         if (cw == low_cw && n > 0) begin
-          add_low_symbol(cw, used);
+          add_symbol_in(cw, 0, 0, used);
           n_low_flits++;
           n--;
         end
