@@ -540,6 +540,11 @@ unacked at any time.
   keeps the sequence numbers and stored flits and replays from the oldest unacked flit afterwards.
 - At link-up ``last_acked`` and ``newest_sent`` are 1023 and the receiver expects sequence 0, so its first
   headers ack 1023, which is valid.
+- A receiver delivers nothing before its own transmitter starts sending flits. A payload flit of the peer
+  that arrives earlier (the peer's link came up first, for example after a lost READY) is not delivered and
+  opens no error episode. The late adapter's first headers therefore still ack 1023, its first payload flit
+  after that is ahead of sequence 0 and draws a NAK, and the peer resends from sequence 0. The ack and
+  credit fields and the control word of such a flit are used, and its LL message is delivered at once.
 - Any flit whose CRC fails opens an error episode, whatever its type. With nothing outstanding the NAK names
   ``newest_sent`` and no replay starts, and a NAK naming ``newest_sent`` ends a running replay.
 - An ack that reaches or passes the replay pointer moves the pointer to the flit after the ack, and the
@@ -933,6 +938,10 @@ Where requests meet
        sending flits (the align state of ``link.rst``, before ``o_link_up`` rises), and the same link
        state decides acceptance and outcome. An AXI request is accepted in that cycle only when no
        request answered with SLVERR is still outstanding in its direction
+   * - AXI request or stream beat accepted by an adapter whose link came up before the peer's
+     - carried to the peer exactly once and in order. The peer refuses flits that arrive before its own
+       transmitter starts, and they are sent again after its first NAK or a replay timeout, so they reach
+       the peer's ports after its link-up
    * - AXI request or stream beat accepted in the cycle of a link-down
      - AXI: answered with SLVERR; stream: discarded. LL input is not accepted while the link is down
    * - AXI request offered while requests open at a link-down are still being answered

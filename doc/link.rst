@@ -498,6 +498,26 @@ control word of a flit decided in the ``init`` cycle still reaches the lane laye
 not handle this case (``known_issues.rst``). At the ports ``a_init_rx_idle`` checks that no flit is
 left in the decoder or the link receiver at ``init``.
 
+Flits ahead of the own link-up
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver looks for flit 0 from the end-word state, but the bridges count the link as down until the
+own transmitter raises ``tx_en``. When the peer's transmitter starts first, which happens when the peer's
+READY was lost and is sent again a resend period later, the peer's first flits arrive while the
+bridges would still drop their lines. ``kd_rx_order`` therefore marks every slot whose raw beat 0 is taken
+while ``link_down`` is high. A marked flit is decided in its turn, but it is not delivered and causes no
+NAK, neither as a gap nor when its CRC fails. Its ack and credit words are used as those of any flit whose
+CRC passes (the peer has received nothing of this link yet), and its control word reaches the lane layer,
+so a mode switch that the peer starts after its own link-up is followed. The LL joiner takes no notice of
+the mark: an LL message in such a flit is copied, joined and committed as any other, and a replay of the
+flit carries fresh LL content or none.
+
+Nothing of the new link is delivered before ``tx_en`` rises, so the first headers of the late adapter still
+ack 1023. The first payload flit taken after that is ahead of sequence 0 and opens an error episode, and the
+peer resends from sequence 0 after the NAK. A peer that has 64 flits unacked sends no new ones and replays
+on its own ``REPLAY_TIMEOUT`` instead. ``a_early_quiet`` checks that a marked flit delivers nothing and
+causes no NAK. A retrain keeps ``link_down`` low, so no flit is marked in a retrain.
+
 Slot reuse
 ~~~~~~~~~~
 

@@ -211,6 +211,7 @@ module kd_link_rx
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_init             (i_init),
+      .i_link_down        (i_link_down),
       .i_abort            (i_abort),
       .i_raw_valid        (i_raw_valid),
       .i_raw_hdr          (kd_hdr_t'(i_raw_beat[31:0])),

@@ -7,6 +7,7 @@ module kd_rx_order
     input logic i_clk,
     input logic i_rst_n,
     input logic i_init,
+    input logic i_link_down,
 
     // raw beats and their CRC
     input logic                     i_abort,
@@ -73,6 +74,7 @@ module kd_rx_order
   logic [31:0] crc_diff_r[RX_SLOTS];  // calculated ^ received
   logic [RX_SLOTS-1:0] pending_r;  // raw beat 0 taken, flit not yet decided
   logic [RX_SLOTS-1:0] stale_r;  // pending at link-up
+  logic [RX_SLOTS-1:0] early_r;  // raw beat 0 taken while the own link was down
   logic [31:0] crc_diff_in;
 
   assign raw_last = i_raw_valid && (i_raw_idx == LAST_BEAT);
@@ -140,6 +142,7 @@ module kd_rx_order
   logic take;
   logic take_pass;
   logic take_stale;
+  logic take_early;
   // verilator lint_off UNUSEDSIGNAL
   // The LL bit is the joiner's
   kd_hdr_t take_hdr;
@@ -163,13 +166,14 @@ module kd_rx_order
   assign take_pass = ready_r[head_r] ? pass_r[head_r] : fix_pass;
   assign take_hdr = hdr_r[head_r];
   assign take_stale = stale_r[head_r];
-  assign payload_now = take_pass && !take_stale
+  assign take_early = early_r[head_r];
+  assign payload_now = take_pass && !take_stale && !take_early
       && ((take_hdr.ftype == FT_PAYLOAD) || (take_hdr.ftype == FT_SPLIT));
   assign seq_diff = take_hdr.seq - expected_r;
   assign deliver_now = payload_now && (seq_diff == '0);
   // Behind the expected number is a duplicate, ahead of it a gap
   assign gap_now = payload_now && (seq_diff != '0) && !seq_diff[SEQ_W-1];
-  assign nak_cause = take && !take_stale && (!take_pass || gap_now);
+  assign nak_cause = take && !take_stale && !take_early && (!take_pass || gap_now);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,6 +253,16 @@ module kd_rx_order
       if (i_slot_release) decided_r[i_slot_release_id] <= 1'b0;
       if (take) decided_r[head_r] <= 1'b1;
     end
+  end
+
+  // EARLY FLITS
+  // The peer sends flits from its own link-up, which can come a READY resend period before ours. Until
+  // our bridges count the link as up they would drop the lines, so such a flit is neither delivered nor
+  // counted for a NAK, and the peer resends it after our first NAK or its replay timeout. Its ack, credit
+  // and control words are kept.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) early_r <= '0;
+    else if (alloc) early_r[raw_slot_r] <= i_link_down;
   end
 
   // STALE FLITS
@@ -349,6 +363,15 @@ module kd_rx_order
   a_stale_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (take && take_stale) |-> !deliver_now && !nak_cause && !o_slot_control[head_r]);
+  // A flit of the peer that came before our link-up reaches no bridge and starts no NAK
+  a_early_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && take_early) |-> !deliver_now && !nak_cause);
+  a_early_only_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (alloc && !i_link_down) |=> !early_r[$past(
+      raw_slot_r
+  )]);
   a_stale_no_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && take_stale) |=> !o_peer_ack_valid);
 `endif
