@@ -1482,9 +1482,9 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_lane``
      - 21,588
      - 1,305
-     - not finished on commit bd84475 (detailed routing), nor on
-       50b39d8 with the tap flag (stopped at 9,578 violations at
-       90% of the first iteration to free memory)
+     - pass on commit 47a7756 with the tap flag; not finished
+       before on bd84475 and 50b39d8 (both stopped in detailed
+       routing)
    * - ``kd_lane_tx``
      - ``kd_lane``
      - 18,956
@@ -1584,7 +1584,8 @@ and 0.76 times at 40% on M4 and M5). The pins of these two are counted on commit
      - ``kd_link_rx``
      - 10,525
      - 577
-     - pass on commit 170c83e
+     - pass on commit edb9ddf (flits ahead of the own link-up),
+       and before on 170c83e
    * - ``kd_rs_syndrome``
      - ``kd_rs_dec``
      - 17,718
@@ -1717,13 +1718,21 @@ with other jobs.
      - pass
      - 170c83e
    * - ``kd_rx_order``
-     - 10,664 after synthesis, 11,477 after repair (7 hold buffers, 665 tap and end caps)
-     - 1,523, 43%
-     - +96.6 / +449.3
-     - +35.6 / +18.4
+     - 10,811 after synthesis, 11,683 after repair (24 hold buffers, 671 tap and end caps)
+     - 1,548, 43%
+     - +118.7 / +464.8
+     - +44.3 / +20.0
      - 0
      - pass
-     - 170c83e
+     - edb9ddf
+   * - ``kd_lane_rx``
+     - 21,938 after synthesis, 22,772 after repair (270 hold buffers, 1,018 tap and end caps)
+     - 2,522, 41%
+     - +382.2 / +738.1
+     - +42.4 / +17.5
+     - 0
+     - pass
+     - 47a7756
    * - ``kd_crc_rx``
      - 10,902 after synthesis, 11,836 after repair (18 hold buffers, 704 tap and end caps)
      - 1,632, 41%

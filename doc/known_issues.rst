@@ -57,9 +57,9 @@ Failing tests and missed targets
        register of ``kd_credit_report`` fed straight from an input port, which the hold repair of a
        layout must cover.
    * - Layout
-     - ``make pnr`` passes for ``kd_regs``, ``kd_rx_order``, ``kd_crc_rx`` and ``kd_rs_syndrome`` (commit
-       170c83e), ``kd_retry`` (fourth attempt, commit c7d15cd), ``kd_deskew`` (second attempt, commit
-       f684096, RTL of 170c83e), ``kd_ll_port`` (commit 50b39d8), ``kd_credit_report``, ``kd_lane_err`` and
+     - ``make pnr`` passes for ``kd_regs``, ``kd_crc_rx`` and ``kd_rs_syndrome`` (commit 170c83e),
+       ``kd_rx_order`` (commit edb9ddf), ``kd_lane_rx`` (commit 47a7756, with its tap flag), ``kd_retry``
+       (fourth attempt, commit c7d15cd), ``kd_deskew`` (second attempt, commit f684096, RTL of 170c83e), ``kd_ll_port`` (commit 50b39d8), ``kd_credit_report``, ``kd_lane_err`` and
        ``kd_train`` (commit 1d72e96), ``kd_stream`` (second attempt, commit cf8b963, the RTL of 1d72e96),
        ``kd_rs_flitbuf`` (third attempt) and ``kd_rs_chien`` (commit ef3311b), ``kd_pack_slot`` (commit
        024ee13), ``kd_rs_enc`` (commit 1aaa0b4, with the port budgets of ``kd_tx_fec``), ``kd_tx_msgq``
@@ -80,10 +80,8 @@ Failing tests and missed targets
        attempts, and it is laid out by its sub-modules instead. ``kd_ll_join`` missed setup after clock tree
        synthesis on commit 170c83e and, with 30% of the period on every port, by 307.1 ps on commit ef3311b
        (``i_crc_calc[15]`` to ``o_vd2_reason[0]``). Its layout with the port budgets of its place in the
-       design (commit 8d2d204) has not run. ``kd_crc_fix``, ``kd_lane_rx`` and ``kd_lane_tx`` were stopped
-       in detailed routing (``kd_lane_rx`` again on commit 50b39d8, with its tap flag, at 9,578 violations
-       at 90% of the first iteration, to free memory for the test run; not counted as an attempt), and so
-       were ``kd_pack_assembly`` and ``kd_rs_bm_stage.bypass`` at the end of
+       design (commit 8d2d204) has not run. ``kd_crc_fix`` and ``kd_lane_tx`` were stopped
+       in detailed routing, and so were ``kd_pack_assembly`` and ``kd_rs_bm_stage.bypass`` at the end of
        their first runs. ``kd_axi_mgr`` was ended twice in detailed routing by the kernel for lack of
        memory while test builds shared the machine. ``kd_rs_fast``, ``kd_rs_forney``, ``kd_axi_sub``,
        ``kd_rx_unpack``, ``kd_rx_msgbuf`` on the line plan and ``kd_pack_plan`` (with its offer bound on

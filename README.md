@@ -200,7 +200,7 @@ slack:
 | module | setup slack slow / fast | hold slack slow / fast | commit |
 | --- | --- | --- | --- |
 | `kd_regs` | +673.2 / +730.1 ps | +33.1 / +17.1 ps | 170c83e |
-| `kd_rx_order` | +96.6 / +449.3 ps | +35.6 / +18.4 ps | 170c83e |
+| `kd_rx_order` | +118.7 / +464.8 ps | +44.3 / +20.0 ps | edb9ddf (flits ahead of the own link-up; passed before on 170c83e) |
 | `kd_crc_rx` (with `kd_crc32_beat`) | +403.7 / +923.6 ps | +26.3 / +13.8 ps | 170c83e |
 | `kd_rs_syndrome` | +728.7 / +1,082.5 ps | +41.5 / +17.6 ps | 170c83e |
 | `kd_deskew` | +651.3 / +1,211.7 ps | +13.9 / +6.9 ps | f684096 (second attempt, RTL of 170c83e) |
@@ -216,6 +216,7 @@ slack:
 | `kd_rs_enc` | +149.3 / +399.8 ps | +47.7 / +23.5 ps | 1aaa0b4 (second attempt, port budgets of `kd_tx_fec`) |
 | `kd_tx_msgq` | +101.8 / +226.2 ps | +37.2 / +17.7 ps | 1b18226 (write address and data on the falling edge, enable on the rising edge) |
 | `kd_rs_bm_stage` | +328.7 / +887.4 ps | +70.0 / +17.9 ps | 26ea14e (stages 0 and 1 of `kd_rs_bm`) |
+| `kd_lane_rx` | +382.2 / +738.1 ps | +42.4 / +17.5 ps | 47a7756 (with the tap flag; first finished run) |
 
 Misses and runs not finished:
 
@@ -226,7 +227,7 @@ Misses and runs not finished:
   commit ef3311b, from `i_crc_calc` to `o_vd2_reason`). With the port budgets of the whole design (commit
   8d2d204) it has +190.3 ps before placement; that layout has not run.
 - `kd_crc_fix`: stopped in detailed routing (2,335 violations in the second iteration, commit ef3311b).
-- `kd_lane_rx` and `kd_lane_tx`: stopped in detailed routing in an earlier round.
+- `kd_lane_tx`: stopped in detailed routing in an earlier round.
 - `kd_pack_assembly` (14,537 violations after the first iteration) and `kd_rs_bm_stage.bypass` (5,965):
   stopped in detailed routing at the end of the round.
 - `kd_axi_mgr` (commit f42071e): ended twice in detailed routing when the kernel ran out of memory (3,151
