@@ -1,9 +1,10 @@
 Protocol models
 ===============
 
-The link-layer rules for acks, NAKs, go-back-N replay, the replay timer and the
-mode-switch countdown are model-checked with rumur, a Murphi model checker.
-Five small models sit in ``model/``. Each runs at the smallest size at which
+The link-layer rules for acks, NAKs, go-back-N replay, the replay timer, the
+mode-switch countdown and the refusal of flits that arrive before the own link is
+up are model-checked with rumur, a Murphi model checker. Six small models sit in
+``model/``. Each runs at the smallest size at which
 the interesting requests collide, and each is checked for safety (assertions and
 invariants), for progress (a rumur ``liveness`` property) and for coverage
 (rumur ``cover`` properties, where a cover that is never hit counts as an error).
@@ -18,8 +19,8 @@ error or a deadlock, when a broken copy is not caught, and when a run exceeds
 (``MODEL_THREADS``). ``model/run.sh NAME ...`` runs single checks by name.
 The first three models and their broken copies take 10 to 12 minutes, most of
 it in the liveness search of the broken copies, and the two newer models with
-theirs add three to six minutes on a loaded machine, so the target stays
-outside CI.
+theirs add three to six minutes on a loaded machine. The late bring-up model
+and its copies add about a minute, so the target stays outside CI.
 
 Sizes
 -----
@@ -27,8 +28,8 @@ Sizes
 The models keep the structure of the design and shrink its numbers. The window
 is ``W`` flits, the ack field resolves ``2W`` values and the sequence space is
 larger than the ack field, as in the design. The table gives the sizes of the
-first two models. The pipeline model and the two-direction switch model give
-theirs in their own sections.
+first two models. The pipeline model, the two-direction switch model and the
+late bring-up model give theirs in their own sections.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +297,74 @@ flight. The ack carries the whole sequence number. The replay limit is
 replaced by a retrain that can start at any time. The countdown at full length,
 four control flits over 24 slots scaled to 6, stays with ``mode_switch.m``.
 
+Late bring-up model
+-------------------
+
+``model/bringup_late.m`` starts at the ``init`` of a bring-up in which adapter
+B raises ``tx_en`` before adapter A, as it does when B's READY is lost. Both
+ends have the transmitter and receiver of the retry model, with these
+differences.
+
+- B is up from the start. A stays down (its ``link_down`` is high) until one
+  event, A coming up, which can happen at any point. Before it A sends nothing,
+  so B receives nothing from A.
+- A flit that reaches A's receiver while A is down is early. An early flit is
+  not delivered, does not advance the expected sequence number and opens no
+  error episode, whether its CRC passes or fails. The header of an early flit
+  that passes its CRC goes to A's transmitter like any other.
+- Once A is up its receiver follows the usual rules. It still expects sequence
+  0, so the first payload flit it sees beyond a refused one is a gap, which
+  opens an episode and sends a NAK that acks nothing. B's replay timer can fire
+  at any point while flits are unacked, also before A is up.
+- A's bridges drop every line that the receive link layer hands them while
+  ``link_down`` is high. The model keeps this fact of the design, so a line
+  handed over while A is down is reported as lost.
+
+The model checks the following.
+
+- Every payload flit that B took is delivered at A's ports exactly once and in
+  order, and nothing is delivered at A while A is down. The same holds from A
+  to B.
+- No ack frees a flit that the peer's ports have not taken.
+- Every early header acks nothing and carries no NAK, and no ack is ever
+  outside the valid range.
+- A flit beyond a gap arrives only inside an open error episode or, once A is
+  up, while A has missed an early payload flit and delivered nothing since. It
+  lies less than ``W`` ahead.
+- A transmitter starts at most one replay on a NAK without ack progress between
+  two acks that make progress. Its timeouts have no bound in a model without
+  time (see the findings).
+- The window, the stored flits and the receiver's position hold as in the retry
+  model. Deadlock detection is on, and from every state all payload flits can
+  still be delivered and acked (liveness).
+- Covers: an early payload flit refused, a timeout replay of B before A is up,
+  A coming up with B's window full, a gap after refused flits, A's first NAK
+  restarting a timeout replay of B, and A's first delivery after refused flits
+  with no NAK sent, which only B's timer brings about.
+
+The sizes are those of the retry model (a window of 2, an ack field of 4
+values, a sequence space of 8 and two flits in flight each way), with three
+payload flits from B, one more than a window, and one from A. The sequence
+starts at 0 and does not wrap, because ``init`` clears it at both ends and the
+retry model covers the wrap.
+
+The writer had to decide the following.
+
+- A flit is early by A's state when it arrives, and its arrival and its
+  decision are one step. The design fixes the class at raw beat 0 and decides
+  flits in arrival order, so an early flit decided after the link-up is still
+  refused and the flits behind it are not, which the single step gives as well.
+- The "no ack" of A's first headers is the ack of sequence 1023 (7 in the
+  model), which B expands to its own ``last_acked``. A separate no-ack code
+  would act the same way at B.
+- A lost flit is a flit that fails its CRC in its slot, as in the retry model.
+  While A is down both are refused alike.
+- The model starts at A's ``init``. That comes before B's first flit, because B
+  waits for A's READY, which A sends after ``init``.
+- Only A is late. The case with B late is the same model with the ends swapped.
+- The early headers are not assumed to be empty. The model asserts it for every
+  early header that passes its CRC.
+
 Results
 -------
 
@@ -310,7 +379,10 @@ A whole run with ``MODEL_TIME_LIMIT=1200`` passed all 22 checks in about an
 hour at a load average of 30 to 40. The message numbers of ``replay_ll`` and
 its three new copies came later. They ran alone, with the two older copies of
 that model, through ``model/run.sh`` and their names, at a load average of
-about 30.
+about 30. The late bring-up model and its two copies ran through
+``model/run.sh`` and their names at a load average of 4 to 5, where
+``bringup_late`` fired 11,990,825 rules. A whole run of ``make model`` with
+them passed all 25 checks in about 17 minutes at a load average of 3 to 9.
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +411,10 @@ about 30.
      - no error, liveness and covers hold
      - 1,390,432
      - 53 to 140 s
+   * - ``bringup_late``
+     - no error, liveness and covers hold
+     - 1,846,055
+     - 51 to 59 s
 
 Each broken copy is the model edited by one ``sed`` expression in
 ``model/run.sh``. All are caught.
@@ -427,6 +503,15 @@ Each broken copy is the model edited by one ``sed`` expression in
      - an adapter reports only its transmitter's progress
      - flit packed for the larger space sent in the smaller mode
      - 4,222 to 9,535
+   * - ``bringup_late_early_delivery``
+     - A's receiver takes flits while A is down, as it does today
+     - payload lost: delivered while link_down is high
+     - 11
+   * - ``bringup_late_gap_in_episode``
+     - a flit beyond a gap is allowed only inside an episode, as
+       ``interface.rst`` states
+     - flit beyond a gap without an open error episode
+     - 322 to 453
 
 Rules the models fix
 --------------------
@@ -481,6 +566,16 @@ receive unpacker and the link trainer must follow.
 - A repeat is told by its message number alone. The window of delivered
   numbers must be larger than the distance by which a verdict can be
   overtaken, and a number outside it is new.
+- A receiver refuses every flit whose raw beat 0 arrives while its own
+  ``link_down`` is high. The flit is decided in its turn but not delivered,
+  does not advance the expected number and opens no error episode, whether its
+  CRC passes or fails. The ack and credit of a header that passes its CRC go to
+  the own transmitter.
+- After such a refusal the first gap following the link-up comes without an
+  open episode. It opens one and sends the NAK. The statement that a flit
+  beyond a gap arrives only inside an episode therefore holds from the first
+  delivery after the link-up. When the peer's window is full and no payload
+  flit follows, no gap is seen and only the peer's replay timer recovers.
 
 Findings
 --------
@@ -584,6 +679,43 @@ Findings
        up in the old mode and B would replay that flit in it (8 steps).
      - The pair of modes comes from whichever adapter reports an unfinished
        switch.
+   * - A's receiver takes B's flit 0 as it does today, although A is still
+       down. A's bridges drop the line, and A's first header acks the flit, so
+       B frees it. The broken copy ``bringup_late_early_delivery`` is caught at
+       the hand-over (2 steps). Two probe copies in which the bridges drop the
+       line without a report were caught by the delivery order check (B sends
+       0 and 1, A takes 0, A comes up and takes 1, 5 steps) and, with that
+       check also taken out, by the check that no ack frees an undelivered
+       flit (A sends a header with ack 0 after coming up, 5 steps).
+     - A receiver refuses every flit that arrives while its own ``link_down``
+       is high, and keeps only the header's ack and credit. The
+       ``bringup_ready_lost`` test fails on this case today
+       (``known_issues.rst``).
+   * - B sends 0 and 1, A refuses 0 and comes up, and 1 arrives. It is a gap
+       with no episode open, which the rule of ``interface.rst`` for flits
+       beyond a gap does not allow (5 steps, copy
+       ``bringup_late_gap_in_episode``).
+     - The gap opens an episode and sends a NAK that acks nothing, so B
+       replays from flit 0. The rule of ``interface.rst`` holds only from the
+       first delivery after the link-up, and an assertion of it in the receive
+       unit needs the same exception.
+   * - A comes up with B's window full and no payload flit of B in flight. A
+       sees no gap and sends no NAK (cover).
+     - Only B's replay timer resends flit 0, which the liveness check
+       confirms. Payload from B waits for B's next timeout.
+   * - Found by reasoning from the timer and sideband figures, outside the
+       model. While A is down B's timer starts a replay without ack progress
+       every ``REPLAY_TIMEOUT`` cycles, and A's NAK adds one more. With the
+       reset values (384 cycles and a limit of 8) a late start of about 2,700
+       cycles, counted from B's first flit to A's NAK at B, reaches the replay
+       limit, and B asks for a retrain while A is still aligning. One lost
+       READY makes the start about 430 cycles late in ``bringup_ready_lost``,
+       and each further loss adds a resend period of 513 cycles, so six lost
+       READYs in a row reach the limit.
+     - None in the models. The model has no time and no retrain, so it cannot
+       show the count. The rule for early flits does not change it, because A
+       sends no ack before its ``tx_en`` rises in the design of today as well.
+       What a retrain of B does to A in the align state is not modeled.
 
 The liveness counterexamples printed by rumur run to 25 to 35 steps and are not
 the shortest. The failing cases above give their core, which the directed tests
@@ -595,7 +727,8 @@ Directed tests
 Each finding becomes a directed test of the retry, receive and training logic.
 Faults are injected by the lane model. The table gives each case as the
 top-level test must run it. The tests carry these names, except
-``retry_nak_oldest_wrap``, which runs as ``dr7_nak_wrap``. ``verification.rst``
+``retry_nak_oldest_wrap``, which runs as ``dr7_nak_wrap``.
+``bringup_late_gap`` and ``bringup_late_full_window`` are not written yet. ``verification.rst``
 says how each case is placed and which ones sweep a timing they cannot aim.
 
 .. list-table::
@@ -689,6 +822,20 @@ says how each case is placed and which ones sweep a timing they cannot aim.
      - Inserted LL flits and stored flits alternate and the replay finishes.
        ``o_ll_ready`` is low in the slot before each reserved slot. Every
        accepted LL message leaves in the next flit slot.
+   * - ``bringup_ready_lost``
+     - Lose B's READY in the bring-up, so that B sends flits and takes bulk for
+       about a resend period before A's ``tx_en`` rises.
+     - A delivers none of those flits and acks none of them. Every bulk
+       message is delivered once and in order.
+   * - ``bringup_late_gap``
+     - As above, with a payload flit of B in flight when A's ``tx_en`` rises
+       and the flit before it refused.
+     - A's first header after the gap carries the NAK with no ack, B replays
+       from flit 0, and no assertion of the receive unit fires.
+   * - ``bringup_late_full_window``
+     - As above, with B's 64-flit window full and only idle flits in flight
+       when A's ``tx_en`` rises.
+     - A sends no NAK. B's timer replays from flit 0 and nothing is lost.
 
 What the models leave out
 -------------------------
@@ -719,6 +866,12 @@ What the models leave out
   the decision cycle of a new flit and read at the replay pointer), ``i_init``,
   the receive pipeline of B, and a plan made before a switch request that
   leaves during the wait (``kd_pack_slot`` moves ``sw_seq_r`` to it).
+- In the late bring-up model, how late A is, and with it the number of B's
+  timeouts before A is up and the replay limit. It also leaves out a retrain or
+  link-down of either adapter while A is down, a mode switch or lane repair
+  that B starts before A is up (the control words that early flits keep), the
+  LL messages and credits of early flits, and flits of the previous link, which
+  the ``init`` refusal covers.
 - Fairness. The liveness property says that completion stays reachable from
   every state. It gives no bound on the number of replays.
 - Larger sizes. A first version of the retry model, with three flits in flight,
@@ -730,4 +883,9 @@ What the models leave out
   payload flits each way, a window of 2 and three slots to the switch passed
   2.8 million states without error with its queue still growing, and a version
   with one payload flit and one flit in flight each way and a replay limit in
-  place of free retrains did the same.
+  place of free retrains did the same. The late bring-up model with three
+  flits in flight each way passed 17.8 million states without error in 300
+  seconds, with about 2.8 million states still queued. With four payload flits
+  from B and two in flight it finished with 2,658,886 states and no error in
+  85 seconds. The model keeps three, one more than a window, so a new flit
+  still follows the recovery.

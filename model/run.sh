@@ -102,6 +102,7 @@ check mode_switch mode_switch.m pass
 check replay_ll replay_ll.m pass
 check retry_pipe retry_pipe.m pass
 check mode_retrain mode_retrain.m pass
+check bringup_late bringup_late.m pass
 
 # BROKEN COPIES
 check retry_link_stale_pointer retry_link.m "replay pointer outside the unacked range" \
@@ -150,6 +151,12 @@ check mode_retrain_leader_bit mode_retrain.m \
 check mode_retrain_tx_bit mode_retrain.m \
   "flit packed for the larger space sent in the smaller mode" \
   -e 's/^  return agreed\[e\] & !(tx\[e\].done & rx\[e\].mode = new_mode);/  return agreed[e] \& !tx[e].done;/'
+# The receiver of today, which takes early flits like any other. Its bridges
+# drop the lines while link_down is high, and its acks free them at the peer.
+check bringup_late_early_delivery bringup_late.m "payload lost" \
+  -e 's/^  return !up\[e\];$/  return false;/'
+check bringup_late_gap_in_episode bringup_late.m "flit beyond a gap without an open error episode" \
+  -e 's/^          assert rx\[e\]\.nak_open | rx\[e\]\.missed /          assert rx[e].nak_open /'
 
 for name in $SELECT; do
   case " $ran " in
