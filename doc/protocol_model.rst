@@ -688,9 +688,9 @@ Findings
        check also taken out, by the check that no ack frees an undelivered
        flit (A sends a header with ack 0 after coming up, 5 steps).
      - A receiver refuses every flit that arrives while its own ``link_down``
-       is high, and keeps only the header's ack and credit. The
-       ``bringup_ready_lost`` test fails on this case today
-       (``known_issues.rst``).
+       is high, and keeps the header's ack and credit (and its control word,
+       which the model leaves out). ``bringup_ready_lost`` failed on this
+       case before ``kd_rx_order`` followed the rule, and passes now.
    * - B sends 0 and 1, A refuses 0 and comes up, and 1 arrives. It is a gap
        with no episode open, which the rule of ``interface.rst`` for flits
        beyond a gap does not allow (5 steps, copy
