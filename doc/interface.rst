@@ -552,7 +552,7 @@ unacked at any time.
   the oldest unacked flit.
 - At the receiver a flit with (expected - seq) mod 1024 in 1 to 64 is a duplicate. Any other unexpected flit
   lies 1 to 63 ahead and arrives only while an error episode is open, or as the first payload flit taken
-  after a late link-up (below), which opens the episode. A valid ack is never discarded unless
+  after a late link-up (above), which opens the episode. A valid ack is never discarded unless
   a CRC error escaped detection, so ``CNT_BAD_ACK`` counts escapes only.
 - The replay limit counts timeout replays as well as NAK replays, and not the replay that follows a
   retrain.
