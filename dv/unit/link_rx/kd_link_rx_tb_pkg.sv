@@ -118,6 +118,8 @@ package kd_link_rx_tb_pkg;
     byte unsigned fix_val[$];
     bit cut;  // aborted after two raw beats
     bit stale;  // sent on the previous link and still undecided at link-up
+    bit early;  // raw beat 0 taken while i_link_down was high
+    bit split;  // a later raw beat taken after i_link_down fell
     int status_delay;  // cycles from the last raw beat to the status
     int beat_delay;  // extra cycles from the status to beat 0, beyond the decoder's own wait
     int beat_wait;  // cycles from the status to beat 0
@@ -130,6 +132,8 @@ package kd_link_rx_tb_pkg;
     int emit_tag;
     int status_cycle;
     int uid;
+    bit delivers;  // set by the model: the flit is delivered
+    bit opens_episode;  // set by the model: the flit opens an error episode
 
     function new();
       fec = 0;
@@ -142,6 +146,8 @@ package kd_link_rx_tb_pkg;
       credit_count = $urandom_range(0, 255);
       err_mode = ERR_CLEAN;
       cut = 0;
+      early = 0;
+      split = 0;
       status_delay = 2;
       beat_delay = 0;
       x8 = 0;
@@ -549,6 +555,7 @@ package kd_link_rx_tb_pkg;
     bit episode;
     int naks;
     bit opens[$];  // per complete flit, in flit order: the flit opens an error episode
+    flit_c decided[$];  // the same flits, for monitors that follow the decisions
     kd_line_t lines[NUM_CLASSES][$];
     logic [31:0] line_words[NUM_CLASSES][$];
     bit line_som[NUM_CLASSES];
@@ -592,6 +599,7 @@ package kd_link_rx_tb_pkg;
       sws.delete();
       foreach (by_slot[k]) by_slot[k] = null;
       opens.delete();
+      decided.delete();
       clear_window();
     endfunction
 
@@ -748,6 +756,7 @@ package kd_link_rx_tb_pkg;
 
       // LL verdict and final copy, settled at the join
       f.uid = next_uid++;
+      decided.push_back(f);
       if (by_slot[f.slot%16] != null) errors.push_back($sformatf("slot %0d taken before its join", f.slot));
       by_slot[f.slot%16] = f;
       if (f.emitted) begin
@@ -783,8 +792,9 @@ package kd_link_rx_tb_pkg;
         peers.push_back(p);
         if (f.ftype == FT_PAYLOAD) begin
           int diff = (f.seq - expected_seq) & 1023;
-          if (diff == 0) begin
+          if (diff == 0 && !f.early) begin
             deliver(f);
+            f.delivers = 1;
             expected_seq = (expected_seq + 1) % 1024;
             ack_valid = 1;
             episode = 0;
@@ -808,6 +818,9 @@ package kd_link_rx_tb_pkg;
       end else begin
         dropped++;
       end
+      // A flit that came while the link was down is not a gap and causes no NAK
+      if (f.early) nak_cause = 0;
+      f.opens_episode = nak_cause && !episode;
       opens.push_back(nak_cause && !episode);
       if (nak_cause && !episode) begin
         episode = 1;

@@ -206,6 +206,7 @@ module tb_kd_link_rx;
   // RAW BEAT DRIVER
   // Values driven at an edge are seen by the DUT at the next edge, cycle + 1.
   flit_c raw_cur;
+  flit_c raw_driven;  // flit of the beat the DUT takes at this edge
   int raw_beat;
   int raw_gap;
   bit raw_skip;
@@ -214,9 +215,24 @@ module tb_kd_link_rx;
   int aborts_cut;
   int aborts_with_beat;
   int aborts_whole;
+  int split_flits;  // early flits with a raw beat after the link came up
+  int fall_meets_beat0;  // a raw beat 0 taken in the first cycle after a link-down
+  bit raw_down_before;
   longint spec_due[$];  // cycles of the speculative LL copies still to come
 
   always @(posedge i_clk) begin
+    // A flit is early when the DUT takes its raw beat 0 with i_link_down high
+    if (i_raw_valid && raw_driven != null) begin
+      if (i_raw_idx == '0 && i_link_down) raw_driven.early = 1;
+      if (i_raw_idx == '0 && !i_link_down && raw_down_before) fall_meets_beat0++;
+      if (i_raw_idx != '0 && !i_link_down && raw_driven.early && !raw_driven.split) begin
+        raw_driven.split = 1;
+        split_flits++;
+      end
+    end
+    raw_driven = null;
+    raw_down_before = i_link_down;
+
     i_raw_valid <= 1'b0;
     i_abort <= 1'b0;
     if (tb_reset) begin
@@ -253,6 +269,7 @@ module tb_kd_link_rx;
             i_raw_beat  <= raw_cur.raw_beat(raw_beat);
             i_raw_idx   <= BEAT_IDX_W'(raw_beat);
             i_raw_fec   <= kd_fec_e'(raw_cur.fec);
+            raw_driven = raw_cur;
             aborts_with_beat++;
           end
           raw_cur = null;
@@ -271,7 +288,8 @@ module tb_kd_link_rx;
           i_raw_beat  <= raw_cur.raw_beat(raw_beat);
           i_raw_idx   <= BEAT_IDX_W'(raw_beat);
           i_raw_fec   <= kd_fec_e'(raw_cur.fec);
-          raw_skip = raw_cur.x8;
+          raw_driven = raw_cur;
+          raw_skip   = raw_cur.x8;
           raw_beat++;
           if (raw_beat == FLIT_BEATS) begin
             raw_cur.slot = slot_ctr;
@@ -871,6 +889,7 @@ module tb_kd_link_rx;
       "link_rx_ll_number": run_ll_number();
       "link_rx_ll_reorder": run_ll_reorder();
       "link_rx_stale_up": run_stale_up();
+      "link_rx_early_up": run_early_up();
       "link_rx_win_lookalike": run_win_lookalike();
       "link_rx_status_burst": run_status_burst();
       default: fail($sformatf("unknown test %s", test_name));
@@ -909,8 +928,9 @@ module tb_kd_link_rx;
         test_name, max_vd_latency_few, max_vd_latency_any);
     $display("RESULT %s: LL messages delivered %0d, repeats %0d", test_name, model.ll_delivered,
              model.repeats);
-    $display("RESULT %s: error episodes %0d, NAKs shared with an earlier episode %0d", test_name,
-             model.naks, naks_shared);
+    $display(
+        "RESULT %s: error episodes %0d, NAKs shared with an earlier episode %0d, NAK pending at most %0d cycles after the decision that opens an episode",
+        test_name, model.naks, naks_shared, nak_rise_max);
     $display(
         "RESULT %s: idle flits sent as beat 0 alone %0d, their release with the next beat 0 at the decision %0d, and with its decision %0d",
         test_name, short_flits, release_meets_beat0, release_meets_take);

@@ -622,8 +622,14 @@ int idle_while_draining;
 int downs_done;
 int held_downs;
 
+// A held link-down ends once hold_beats raw beats have been taken during it
+bit hold_down;
+int hold_beats;
+
 always @(posedge i_clk) begin
-  i_link_down <= (down_left > 0);
+  if (hold_down && i_raw_valid && i_link_down) hold_beats--;
+  if (hold_down && hold_beats <= 0) hold_down = 0;
+  i_link_down <= (down_left > 0) || hold_down;
   if (down_left > 0) down_left--;
 end
 
@@ -797,6 +803,254 @@ task automatic run_stale_up();
   if (stale_joins < 16)
     fail($sformatf("old flits joined after the link-up %0d, expected at least 16", stale_joins));
   $display("RESULT %s: old flits joined after the link-up %0d", test_name, stale_joins);
+endtask
+
+// LINK-UP BEHIND THE PEER
+// The peer's link comes up first, so its flits arrive while i_link_down is still high. An early flit is
+// decided in its turn but not delivered. It advances no sequence number and causes no NAK, while its
+// header fields, control word and LL message are handled as for any flit. Once the link is up the
+// first new payload flit is a gap, and its NAK brings the peer's replay from sequence 0.
+localparam int EARLY_ROUNDS = 8;
+localparam int EARLY_FLITS = 8;
+localparam int NAK_WAIT_FLITS = 24;
+localparam int NAK_RISE = 4;
+
+bit early_checks;
+bit delivery_taken;  // a delivering flit decided since init
+bit gap_taken;  // a flit opening an error episode decided since init
+bit nak_wait;
+longint nak_wait_from;
+int nak_rise_max;
+int early_decided_down;
+int early_decided_up;
+int early_lines_out;
+bit line_told;
+bit ack_told;
+bit nak_told;
+
+// The decisions in flit order. The cycles from the decision of a flit that opens an episode to
+// o_nak_pending are measured in every test and bounded in link_rx_early_up only.
+always @(posedge i_clk) begin
+  if (!i_rst_n || tb_reset) begin
+    delivery_taken = 0;
+    gap_taken = 0;
+    nak_wait = 0;
+  end else begin
+    // Nothing of a link leaves ahead of its first delivery
+    if (early_checks) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (o_cls_valid[c] && i_cls_ready[c] && !delivery_taken) begin
+          early_lines_out++;
+          if (!line_told)
+            fail($sformatf(
+                 "class %0d line before the first delivery since init, expected none (link_down %0d)",
+                 c,
+                 i_link_down
+                 ));
+          line_told = 1;
+        end
+      end
+      if (o_local_ack_valid && !delivery_taken && !ack_told) begin
+        fail($sformatf(
+             "local ack %0d valid before the first delivery since init, expected no ack (link_down %0d)",
+             o_local_ack,
+             i_link_down
+             ));
+        ack_told = 1;
+      end
+      if (o_nak_pending && !gap_taken && !nak_told) begin
+        fail($sformatf(
+             "NAK pending before the first flit that opens an error episode, expected none (link_down %0d)",
+             i_link_down
+             ));
+        nak_told = 1;
+      end
+    end
+
+    if (nak_wait && o_nak_pending) begin
+      if (cycle - nak_wait_from > nak_rise_max) nak_rise_max = int'(cycle - nak_wait_from);
+      nak_wait = 0;
+    end else if (nak_wait && cycle - nak_wait_from > NAK_RISE) begin
+      if (early_checks)
+        fail($sformatf(
+             "no NAK pending %0d cycles after a flit that opens an error episode", NAK_RISE));
+      nak_wait = 0;
+    end
+
+    if (dut.u_order.take && model.decided.size() > 0) begin
+      flit_c f;
+      f = model.decided.pop_front();
+      if (f.early && i_link_down) early_decided_down++;
+      if (f.early && !i_link_down) early_decided_up++;
+      if (f.delivers) delivery_taken = 1;
+      if (f.opens_episode) begin
+        if (!o_nak_pending && !nak_wait) begin
+          nak_wait = 1;
+          nak_wait_from = cycle;
+        end
+        gap_taken = 1;
+      end
+    end
+
+    if (i_init) begin
+      delivery_taken = 0;
+      gap_taken = 0;
+      nak_wait = 0;
+      line_told = 0;
+      ack_told = 0;
+      nak_told = 0;
+    end
+  end
+end
+
+// Header of a peer that has received nothing of this link yet
+function automatic void no_ack_header(flit_c f, int k);
+  f.ack = 127;
+  f.nak = 0;
+  f.credit_class = k % NUM_CLASSES;
+  f.credit_count = 0;
+endfunction
+
+task automatic run_early_up();
+  flit_c stored[$];
+  flit_c f;
+  kd_mode_t mode;
+  int seq;
+  int naks_before;
+  int down_before;
+  int up_before;
+  int split_before;
+  int meets_before;
+  int rounds_split = 0;
+  int rounds_between = 0;
+  fc_ready_pct = 100;
+  gap_pct = 0;
+  early_checks = 1;
+  mode = '{width: WIDTH_X16, fec: FEC_P16};
+
+  for (int round = 0; round < EARLY_ROUNDS; round++) begin
+    int fec = round % 3;
+    // Raw beats of the last early flit taken before the link comes up, 0 for a fall between flits
+    int fall = round % 4;
+    // Sequence number of the early flit whose CRC fails: a middle one, or the last one
+    int bad = (round % 2 == 0) ? 2 : 5;
+
+    // Link down, then init with nothing in flight
+    hold_beats = (fall == 0) ? 4 * EARLY_FLITS : 4 * (EARLY_FLITS - 1) + fall;
+    hold_down  = 1;
+    repeat (4) @(posedge i_clk);
+    i_init <= 1'b1;
+    @(posedge i_clk);
+    i_init <= 1'b0;
+    @(posedge i_clk);
+    model.init();
+    foreach (consumed[c]) begin
+      consumed[c] = 0;
+      packer.placed_lines[c] = 0;
+    end
+    inits_done++;
+    down_before = early_decided_down;
+    up_before = early_decided_up;
+    split_before = split_flits;
+    meets_before = fall_meets_beat0;
+
+    // Early flits: payload 0 to 5 with an idle and a control flit among them
+    seq = 0;
+    stored.delete();
+    for (int k = 0; k < EARLY_FLITS; k++) begin
+      if (k == 2) begin
+        f = idle_flit(fec, 1);
+      end else if (k == 4) begin
+        f = control_flit(fec, mode, 0, 20 + round);
+      end else begin
+        f = next_payload(fec, seq != 1, seq);
+        stored.push_back(f);
+        f = clone(f);
+        if (seq == bad) f.corrupt(ERR_MISS, '{100});
+        else if (seq == 3 && fec != 0) f.corrupt(ERR_CORR, '{100, 131});
+        seq++;
+      end
+      no_ack_header(f, k);
+      if (f.ll && f.good()) begin
+        f.want_repeat = 0;
+        want_delivered.push_back(f.msg_id);
+      end
+      f.status_delay = (k >= EARLY_FLITS - 2) ? $urandom_range(20, 30) : $urandom_range(1, 6);
+      send(f);
+    end
+
+    // New flits after the link-up until the NAK of the first gap
+    naks_before = naks_sent;
+    for (int k = 0; k < NAK_WAIT_FLITS && naks_sent == naks_before; k++) begin
+      f = packed_flit(fec, k % 3 == 0, seq);
+      if (f.ftype == FT_PAYLOAD) begin
+        stored.push_back(f);
+        f = clone(f);
+        seq++;
+      end
+      f.status_delay = $urandom_range(1, 6);
+      send(f);
+    end
+    if (naks_sent == naks_before)
+      fail($sformatf(
+           "round %0d: no NAK within %0d flits after the link-up, expected one for the first gap (sequence 0 expected)",
+           round,
+           NAK_WAIT_FLITS
+           ));
+
+    // Replay from sequence 0 with no LL content, then new flits
+    foreach (stored[k]) begin
+      f = replay_of(stored[k], fec, 0);
+      f.status_delay = $urandom_range(1, 6);
+      send(f);
+    end
+    for (int k = 0; k < 8; k++) begin
+      f = packed_flit(fec, k % 2 == 0, seq);
+      if (f.ftype == FT_PAYLOAD) seq++;
+      send(f);
+    end
+    packer.no_new = 1;
+    while (packer.busy()) begin
+      f = packed_flit(fec, 0, seq);
+      if (f.ftype == FT_PAYLOAD) seq++;
+      send(f);
+    end
+    packer.no_new = 0;
+    drain(20000);
+    check_delivered();
+
+    if (!o_local_ack_valid || o_local_ack != kd_seq_t'(seq - 1))
+      fail($sformatf(
+           "round %0d: local ack %0d valid %0d after the replay, expected %0d valid 1",
+           round,
+           o_local_ack,
+           o_local_ack_valid,
+           seq - 1
+           ));
+    if (early_decided_down + early_decided_up - down_before - up_before != EARLY_FLITS)
+      fail($sformatf(
+           "round %0d: %0d early flits decided, expected %0d",
+           round,
+           early_decided_down + early_decided_up - down_before - up_before,
+           EARLY_FLITS
+           ));
+    if (early_decided_up == up_before)
+      fail($sformatf("round %0d: no early flit decided after the link-up", round));
+    if (fall != 0 && split_flits == split_before)
+      fail($sformatf("round %0d: the link-up missed the beats of the last early flit", round));
+    if (fall == 0 && fall_meets_beat0 == meets_before)
+      fail($sformatf(
+           "round %0d: the next raw beat 0 missed the first cycle after the link-up", round));
+    if (split_flits != split_before) rounds_split++;
+    if (fall == 0 && fall_meets_beat0 != meets_before) rounds_between++;
+  end
+  early_checks = 0;
+  $display(
+      "RESULT %s: rounds %0d (%0d with the link-up inside a flit, %0d right before a beat 0), early flits decided with the link down %0d, after the link-up %0d, early lines out %0d",
+      test_name, EARLY_ROUNDS, rounds_split, rounds_between, early_decided_down, early_decided_up,
+      early_lines_out);
+  $display("RESULT %s: NAK pending at most %0d cycles after the decision of a gap (limit %0d)",
+           test_name, nak_rise_max, NAK_RISE);
 endtask
 
 // Type 1 flits read at x8 whose stream data at words 32 and 33 have the form of an LL window, some with
