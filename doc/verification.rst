@@ -89,7 +89,7 @@ Unit tests
        credit delays and across FEC switches, and every message must end with its EOM
    * - ``link_rx_unpack``, ``link_rx_msgbuf``, ``link_rx_repeat``, ``link_rx_quick_up``,
        ``link_rx_ll_number``, ``link_rx_ll_reorder``, ``link_rx_stale_up``, ``link_rx_win_lookalike``,
-       ``link_rx_status_burst``, ``link_rx_random.short_reset``
+       ``link_rx_status_burst``, ``link_rx_early_up``, ``link_rx_random.short_reset``
      - ``kd_link_rx``
      - every acceptance case, NAK once per episode, a corrupted header, LL verdict cases, out-of-order
        statuses, three segment headers in a beat, line writes from short messages; payload and idle flits
@@ -107,7 +107,12 @@ Unit tests
        status. Error episodes that open before the NAK of the previous one is sent
        share it. ``link_rx_stale_up`` brings the link up four times with six flits of the old link still
        in the decoder (LL, payload with sequence 0, control, uncorrectable), which are refused while the
-       new link reuses their message and sequence numbers; type 1 flits read at x8 with window-shaped data in
+       new link reuses their message and sequence numbers. ``link_rx_early_up`` sends eight rounds of
+       flits while ``i_link_down`` is still high (payload with LL, an idle and a control flit, a CRC
+       failure, slow statuses), lowers it between flits or inside the last early flit, and checks that no
+       early flit delivers a line, moves the ack or raises a NAK, that its LL messages commit and its
+       header and control words are used, and that the first gap after the link-up raises the NAK and the
+       replay from sequence 0 is delivered once; type 1 flits read at x8 with window-shaped data in
        words 32 and 33, which must give no window copy. ``link_rx_random.short_reset`` holds the reset in
        mid-traffic for one cycle. ``link_rx_msgbuf`` drives the line plan with one class buffer, adds
        ``init`` in the cycle a line-closing fragment is planned and in the cycle its plan is applied, and one
