@@ -1043,3 +1043,69 @@ the search for flit 0 begins leaves in time was not decided.
      - low
      - ``interface.rst`` names the beats that can make a copy and the search.
      - None
+
+Flits ahead of the own link-up
+------------------------------
+
+When the peer's READY is lost in bring-up, the peer starts sending flits a resend period before the own
+transmitter, and the receive link layer used to deliver and ack them while the bridges still counted the
+link as down and dropped their lines. We proposed that the receiver refuse payload in flits that arrive
+while its own ``link_down`` is high: decided in turn, not delivered, no NAK, ack, credit and control words
+used, LL unchanged, and the peer resends after the first NAK or its replay timeout. A reviewer who had no
+part in the change worked it from the requirements and the proposal alone, and the protocol was
+model-checked in ``model/bringup_late.m`` before the RTL changed (``protocol_model.rst``). The reviewer
+found sound: a beat 0 in the cycle ``link_down`` falls, an early flit decided after the link-up, a CRC
+failure of an early flit or of the first flit after the link-up, a lost NAK, a NAK meeting a timeout, a
+full window at the peer, the sequence wrap (not reachable before the first ack), a READY lost in both
+directions, a retrain and a link-down with its drain. The rows below are the faults and gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - An early flit whose LL bytes were corrected: the copy is poisoned, and a rule that delivers nothing
+       of an early flit would drop the corrected copy too, while the replay carries fresh LL content or
+       none. The message would be lost.
+     - high as proposed
+     - None in the design: the final copy queue of ``kd_ll_join`` does not read the delivery decision of
+       ``kd_rx_order``, so the corrected copy leaves as for any flit. ``link.rst`` states that the joiner
+       takes no notice of the mark.
+     - ``bringup_ready_lost_storm``
+   * - E2
+     - Replay starts without ack progress at the early peer: one per ``REPLAY_TIMEOUT`` until the late
+       adapter's first ack, and the NAK adds one. With the reset values the limit of 8 is reached only
+       after five or six consecutive losses of the same READY, against six or seven before the change.
+     - low
+     - None. The bring-up takes a NAK round trip and a replay longer before the first delivery.
+     - ``bringup_ready_lost_twice`` (two losses, no retrain)
+   * - E3
+     - A mode switch that the early peer starts right after its own link-up, while the late adapter has
+       not started its transmitter. The proposal did not say whether the late receiver follows the
+       countdown or how the late transmitter takes the switch.
+     - medium (open in the proposal)
+     - The control word of an early flit reaches the lane layer when its CRC passes, as for any flit.
+     - ``bringup_ready_lost_switch``
+   * - E4
+     - The LL output of the late adapter delivers messages while its link still counts as down, which
+       the port description did not say.
+     - low
+     - ``interface.rst`` says that the LL message of such a flit is delivered at once.
+     - ``bringup_ready_lost`` (LL committed from flits before the link-up)
+   * - E5
+     - The model found that the first payload flit after a late link-up lies ahead of sequence 0 with no
+       error episode open, which the rule of ``interface.rst`` for flits beyond a gap did not allow.
+     - low
+     - ``interface.rst`` now allows it and says that the flit opens the episode.
+     - ``link_rx_early_up``, ``bringup_late_gap``
+   * - E6
+     - A late link-up while the peer has 64 flits unacked and sends only idle flits: no gap, no NAK, and
+       only the peer's replay timer resends.
+     - low
+     - None. The replay timer bounds the wait.
+     - ``bringup_late_full_window``
