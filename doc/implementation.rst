@@ -405,53 +405,64 @@ decoder:
    * - ``u_forney``
      - +1,081.8
 
-For the whole design the same report gives, per unit instance, on commit 50b39d8 and, for comparison, on
-commits b188e6e and 170c83e:
+For the whole design the same report gives, per unit instance, on commit edb9ddf and, for comparison, on
+commits 50b39d8, b188e6e and 170c83e:
 
 .. list-table::
    :header-rows: 1
 
    * - instance of ``kd_adapter``
+     - worst slack on edb9ddf (ps)
      - worst slack on 50b39d8 (ps)
      - worst slack on b188e6e (ps)
      - worst slack on 170c83e (ps)
    * - ``u_link_rx``
+     - +112.4
      - +172.5
      - +71.6
      - +503.0
    * - ``u_rs_dec``
      - +43.7
+     - +43.7
      - +93.4
      - +92.4
    * - outputs and registers of the top level
+     - +164.0
      - +250.5
      - +220.2
      - -48.6
    * - ``u_regs``
+     - +230.4
      - +317.0
      - +286.6
      - +60.9
    * - ``u_link_tx``
      - +399.6
+     - +399.6
      - +318.7
      - +238.0
    * - ``u_tx_fec``
      - +509.5
+     - +509.5
      - +545.7
      - +548.4
    * - ``u_axi_bridge``
+     - +549.1
      - +558.2
      - +603.8
      - +651.0
    * - ``u_lane``
      - +742.7
+     - +742.7
      - +729.8
      - +810.1
    * - ``u_ll_port``
+     - +846.9
      - +847.0
      - +834.1
      - +366.0
    * - ``u_train``
+     - +971.1
      - +971.1
      - +955.8
      - +960.1
@@ -459,7 +470,12 @@ commits b188e6e and 170c83e:
      - +1,101.7
      - +1,101.7
      - +1,101.7
+     - +1,101.7
 
+The run on commit edb9ddf, which refuses flits ahead of the own link-up, meets setup with +43.7 ps on the
+same decoder path (987,840 cells, 158,712.7 um2) and took 45 minutes with ``NUM_CORES=3``, with at most 2.7 GB
+resident. The early flag of ``kd_rx_order`` lies on the flit decision, and ``u_link_rx`` drops from
++172.5 ps to +112.4 ps. Its worst hold slack before placement is again -17.4 ps.
 The run on commit 50b39d8, with the three-stage solver, the offers that count arrived credit and the
 final copy start cycles, meets setup with +43.7 ps (988,078 cells, 158,714.3 um2) and took 1 hour 20
 minutes with ``NUM_CORES=2`` on a shared machine, with at most 2.7 GB resident. Its worst paths run from a

@@ -153,9 +153,10 @@ and the worst endpoint of the packer has +345.1 ps. `kd_link_rx` on commit 170c8
 meets timing with +5.2 ps, and with +135.8 ps on commit 7e733b2, where the LL joiner reads its slot
 tables a cycle ahead. `kd_lane` was not repeated after the
 change of flit 0 detection; `kd_lane_rx` alone gives +373.7 ps. The whole design was synthesized on
-commit 50b39d8 (`make synth UNIT=kd_adapter`): 988,078 cells and 158,714.3 um2, meeting the clock with
-+43.7 ps before placement, on a path from a log register of the decoder's fast path 1 to the short flit
-mask of its flit buffer (36 levels). On commit b188e6e it gave 981,226 cells with 236 register files and
+commit edb9ddf (`make synth UNIT=kd_adapter`): 987,840 cells and 158,712.7 um2, meeting the clock with
++43.7 ps before placement, on a path from a log register of the decoder's fast path to the short flit
+mask of its flit buffer (36 levels), with -17.4 ps of hold before placement. On commit 50b39d8 it gave
+988,078 cells and 158,714.3 um2 with the same slack and path. On commit b188e6e it gave 981,226 cells with 236 register files and
 158,158.2 um2, +71.6 ps, with the worst path from the flit decision of `kd_rx_order` through the line plan
 of the receive class buffers into its register (42 levels). The line plan took 64,681 cells and 5,953.8 um2 out of the receive link layer against the run on commit 5267e2e
 (1,047,874 cells, +200.4 ps). The run on commit 170c83e had missed by 48.6 ps on the LL verdict outputs,
@@ -185,7 +186,7 @@ endpoints of `u_bm`, `u_chien` and `u_forney` have +478.9, +816.8 and +394.5 ps.
 | `kd_lane` | | 61,260 | +591 ps |
 | `kd_train` | | 11,173 | +385 ps |
 | `kd_regs` | | 6,333 | +571 ps |
-| whole design, `kd_adapter` | 981,226 and 236 register files (+71.6 ps, commit b188e6e, with the line plan) | 988,078 (commit 50b39d8, three-stage solver, offers with arrived credit, final copy start cycles) | +43.7 ps |
+| whole design, `kd_adapter` | 981,226 and 236 register files (+71.6 ps, commit b188e6e, with the line plan) | 987,840 (commit edb9ddf, flits ahead of the own link-up refused; 988,078 on 50b39d8) | +43.7 ps |
 
 Layout (`make pnr UNIT=<unit>`, stock OpenROAD flow through routing) takes every unit of up to about 60,000
 cells whole (`kd_regs`, `kd_ll_port`, `kd_train`, `kd_stream`) and `kd_lane`, `kd_axi_bridge`, `kd_link_tx`,
