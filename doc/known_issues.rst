@@ -51,6 +51,16 @@ Failing tests and missed targets
        1,005 and 1,028. The first error comes before the test's retrain, and the loss is the same with
        ``+NO_LL``. Not yet traced, so it stands as a suspected data fault of bring-up: whether the
        design or the testbench's expectation for a one-sided start is wrong has not been decided.
+   * - Other cases of ``bringup_ready_lost``
+     - ``bringup_ready_lost_a``, ``bringup_ready_lost_x8``, ``bringup_ready_lost_p8``,
+       ``bringup_ready_lost_p16``, ``bringup_ready_lost_twice`` and ``bringup_ready_lost_stream`` fail
+       for the same reason on seeds 1 to 3. The late adapter's first flit comes at cycle 882 (1,395 with
+       the READY lost twice), and the first error follows 23 to 460 cycles later: a stream packet of
+       the early adapter received with other bytes or length than sent, or an AXI request that arrives
+       at the late adapter's manager port in place of the one expected or without having been issued.
+       The direction is A to B in ``bringup_ready_lost_a`` and B to A in the others. Every run reaches
+       the testbench's limit of 40 errors and stops before the retrain, so the checks after it have not
+       run. No RTL assertion fires.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
        register files, 40,724.9 um2). Its timing before placement shows -17.4 ps of hold slack on a

@@ -410,6 +410,29 @@ Top-level tests
        transmitter starts, then a retrain of A with B's READY lost again. ``PHY_DLY=32``, saturated
        AXI and stream traffic, LL in 30% of the cycles
      - nothing lost, duplicated or reordered, no link-down
+   * - ``bringup_ready_lost_a``
+     - as ``bringup_ready_lost`` in the other direction: A's READY is lost, so A sends flits first, and
+       the retrain is written on B
+     - as ``bringup_ready_lost``, and also: the late adapter's first flit comes at least 256 cycles
+       after the early one's, the early adapter took AXI requests and stream beats before it, the mode
+       read in ``STATUS`` after the bring-up and after the retrain is the one asked for, and
+       ``CNT_RETRAIN`` reads 0 on both adapters 3,000 cycles after the bring-up
+   * - ``bringup_ready_lost_x8``
+     - as ``bringup_ready_lost`` at x8 (``MODE_REQ`` width bit set before the bring-up), FEC off
+     - as ``bringup_ready_lost_a``
+   * - ``bringup_ready_lost_p8``, ``bringup_ready_lost_p16``
+     - as ``bringup_ready_lost`` with 8 and with 16 parity, x16. FEC off is ``bringup_ready_lost``
+       itself
+     - as ``bringup_ready_lost_a``
+   * - ``bringup_ready_lost_twice``
+     - as ``bringup_ready_lost`` with B's READY lost twice in a row, in the bring-up and in the retrain,
+       so A starts two resend periods after B and B's replay timer fires at least twice before that
+     - as ``bringup_ready_lost_a`` with a lead of at least 768 cycles, and at least two replays at B's
+       transmit pins before A's first flit. ``CNT_RETRAIN`` at 0 shows that B's replay limit asked for
+       no retrain
+   * - ``bringup_ready_lost_stream``
+     - as ``bringup_ready_lost`` with stream traffic alone, no AXI and no LL
+     - as ``bringup_ready_lost_a`` without the AXI request count
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the
