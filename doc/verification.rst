@@ -433,6 +433,35 @@ Top-level tests
    * - ``bringup_ready_lost_stream``
      - as ``bringup_ready_lost`` with stream traffic alone, no AXI and no LL
      - as ``bringup_ready_lost_a`` without the AXI request count
+   * - ``bringup_ready_lost_storm``
+     - as ``bringup_ready_lost`` at 16 parity and x16, with up to eight random symbols in every codeword
+       (as ``fec16_storm``) from the bring-up on, for 4,000 cycles after both adapters are up, and no
+       retrain. B's flits that reach A before A's first flit therefore carry corrected LL messages
+     - every LL message whose flit was correctable is delivered exactly once, by a commit or by the
+       final copy after its poison (the LL scoreboard), every bulk message once and in order,
+       ``CNT_CRC_FAIL``, ``CNT_CORRECTED`` and ``CNT_LANE_ERR`` as injected, and no retrain or link-down.
+       The test prints how many of B's messages came in flits whose last beat reached A before A's first
+       flit left, and how many of those came as a final copy, and fails when either count is 0. The runner
+       of ``make test`` (``scripts/run_tests.py``, without coverage) counts 80, 84 and 82 such messages on
+       seeds 1 to 3, of which 67, 74 and 66 came as a final copy
+   * - ``bringup_ready_lost_switch``
+     - B's READY lost in the bring-up, ``PHY_DLY=32``, saturated AXI and stream traffic and LL in 30% of
+       the cycles both ways, and a ``MODE_REQ`` write on B 0 to 100 cycles after B's first flit, while A
+       still aligns. The seed picks the modes: 8 to 16 parity (seeds 1, 4, ...), 16 parity to FEC off
+       (seeds 2, 5, ...) or 16 parity from x16 to x8 (seeds 3, 6, ...)
+     - ``SWITCH_BUSY`` of B is set after the write. The switch then finishes on both adapters (``STATUS``
+       shows the new mode both ways and no open switch, ``IRQ_STATUS`` bit 6 is set, and ``MODE_REQ`` reads
+       the new mode on both), B's flits show one switch and A's at most one, there is no retrain or
+       link-down, and every AXI request, stream packet and LL message is delivered exactly once and in
+       order. The specification gives no outcome for a switch asked for while the peer still aligns. We
+       assume the one that follows from the rules it gives for that state: a write in the align state
+       opens a switch (``interface.rst``, switch busy), and the peer follows the control words of flits
+       that it refuses (``link.rst``). No time is stated, so the test allows 20,000 cycles, and the
+       payload gap is not checked, because B's payload is refused and resent until A's transmitter
+       starts. In runs of ``scripts/run_tests.py`` (without coverage) on seeds 1 to 3 the first flit in the
+       new mode leaves 188 to 496 cycles after A's first flit in both directions. The switch therefore runs
+       once both transmitters have started, and this test does not reach a control flit that arrives
+       ahead of the own link-up
    * - ``mode_req_in_switch``
      - a second ``MODE_REQ`` write while the adapter's own SWITCH request waits for its acknowledge
        (sideband delay 160 cycles), for another mode and for the same mode, from the leader and the
