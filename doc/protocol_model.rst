@@ -728,7 +728,7 @@ Each finding becomes a directed test of the retry, receive and training logic.
 Faults are injected by the lane model. The table gives each case as the
 top-level test must run it. The tests carry these names, except
 ``retry_nak_oldest_wrap``, which runs as ``dr7_nak_wrap``.
-``bringup_late_gap`` and ``bringup_late_full_window`` are not written yet. ``verification.rst``
+``bringup_late_gap`` and ``bringup_late_full_window`` pass on seeds 1 to 3. ``verification.rst``
 says how each case is placed and which ones sweep a timing they cannot aim.
 
 .. list-table::

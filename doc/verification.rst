@@ -553,9 +553,35 @@ the timing instead, as noted, and does not show that the exact cycle was reached
        to 22 and the write moved by 0 to 3 cycles
      - every switch completes, no flit packed for 248 bytes is resent at 16 parity (lane model and
        ``a_replay_fits_mode``), nothing lost
+   * - ``bringup_late_gap``
+     - B's READY lost in the bring-up, ``PHY_DLY=32``, x16 with FEC off and ``REPLAY_TIMEOUT`` of B at
+       1,024, so that no timeout replay comes first. Saturated AXI and stream traffic and LL in 30% of the
+       cycles start 400 cycles after B's lost READY, so B's payload flits run back to back across A's
+       first flit with B's window not yet full
+     - every flit of B that reaches A's pins from 40 cycles before A's first flit to 8 cycles after it is
+       a payload flit past sequence 0, or the case counts as not reached and the test fails. No header of
+       A acks anything before A's first NAK, which acks 1023 and leaves A within 128 cycles of the first
+       of those flits at or after A's start. B's first replayed flit is sequence 0 and leaves B within
+       128 cycles of the NAK reaching it. ``CNT_REPLAY`` is 1 at B and 0 at A, no retrain, discarded ack
+       or link-down, scoreboards clean
+   * - ``bringup_late_full_window``
+     - as ``bringup_late_gap``, with the traffic on from ``LINK_EN``, so that B sends its 64 new payload
+       flits within about 290 cycles of its first flit and then idle flits only
+     - B sends exactly 64 new payload flits before its first replay, the last of them reaches A more than
+       40 cycles before A's first flit, and the first replayed flit reaches A more than 8 cycles after
+       it, or the case counts as not reached. A sends no NAK and acks nothing until the replayed flit 0
+       reaches it. The replay starts at sequence 0, at least 1,024 cycles after B's first flit and at most
+       1,056 after its first payload flit. Counters and scoreboards as in ``bringup_late_gap``
 
 ``retry_nak_oldest_wrap`` runs as ``dr7_nak_wrap``, which holds a full window at the wrap through a long
 channel instead of lost acks.
+
+The two late bring-up tests are in ``dv/tb/tb_tests_bringup_late.svh``. They decode the headers at both
+transmit pins. The ports show neither the cycle in which A's ``tx_en`` rises nor the flit that opens A's
+error episode, so ``bringup_late_gap`` prints the range of sequence numbers that reach A's pins around its
+first flit (18 to 30 on seeds 1 to 3) and requires every one of them to be a payload flit past sequence 0.
+The sideband timing does not depend on the seed, so on seeds 1 to 3 B's first flit leaves at cycle 456
+and A's at 884 in both tests, and only the traffic differs.
 
 ``retrain_ll_abort`` retrains four times under saturated traffic with LL in every other slot and passes
 when the scoreboards are clean and at least one copy gets an aborted verdict. ``retrain_ll_abort_x8`` does

@@ -85,6 +85,7 @@ class kd_tests;
         if (!found) run_x8full(name, found);
         if (!found) run_retrain_ll(name, found);
         if (!found) run_fc_review(name, found);
+        if (!found) run_bringup_late(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1461,4 +1462,5 @@ class kd_tests;
   `include "tb_tests_x8full.svh"
   `include "tb_tests_retrain_ll.svh"
   `include "tb_tests_fc_review.svh"
+  `include "tb_tests_bringup_late.svh"
 endclass
