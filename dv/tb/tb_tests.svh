@@ -86,6 +86,7 @@ class kd_tests;
         if (!found) run_retrain_ll(name, found);
         if (!found) run_fc_review(name, found);
         if (!found) run_bringup(name, found);
+        if (!found) run_bringup_late(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1463,4 +1464,5 @@ class kd_tests;
   `include "tb_tests_retrain_ll.svh"
   `include "tb_tests_fc_review.svh"
   `include "tb_tests_bringup.svh"
+  `include "tb_tests_bringup_late.svh"
 endclass
