@@ -1090,7 +1090,8 @@ directions, a retrain and a link-down with its drain. The rows below are the fau
        countdown or how the late transmitter takes the switch.
      - medium (open in the proposal)
      - The control word of an early flit reaches the lane layer when its CRC passes, as for any flit.
-     - ``bringup_ready_lost_switch``
+     - ``link_rx_early_up`` (control flit among early flits); ``bringup_ready_lost_switch`` (the
+       countdown comes after both transmitters have started, ``known_issues.rst``)
    * - E4
      - The LL output of the late adapter delivers messages while its link still counts as down, which
        the port description did not say.

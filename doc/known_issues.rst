@@ -43,24 +43,6 @@ Failing tests and missed targets
        as correctable. The test passes on the RTL before the three-stage solver and fails after it. Not
        yet traced: either the solver accepts a pattern it should refuse, or a misread flit can decode to
        a codeword and the test's expectation is too strict.
-   * - ``bringup_ready_lost``
-     - With B's READY lost in the bring-up, B sends flits from cycle 454 and A only from cycle 882, after
-       B sends READY again. Bulk from B to A is then lost and misframed. On seed 1, at cycle 1,009, A's
-       manager port issues an AW (ID 40, address 0xf9318e0f11f57bef) that B's subordinate never took,
-       and stream packets of every channel go missing. Seeds 2 and 3 fail the same way from cycles
-       1,005 and 1,028. The first error comes before the test's retrain, and the loss is the same with
-       ``+NO_LL``. Not yet traced, so it stands as a suspected data fault of bring-up: whether the
-       design or the testbench's expectation for a one-sided start is wrong has not been decided.
-   * - Other cases of ``bringup_ready_lost``
-     - ``bringup_ready_lost_a``, ``bringup_ready_lost_x8``, ``bringup_ready_lost_p8``,
-       ``bringup_ready_lost_p16``, ``bringup_ready_lost_twice`` and ``bringup_ready_lost_stream`` fail
-       for the same reason on seeds 1 to 3. The late adapter's first flit comes at cycle 882 (1,395 with
-       the READY lost twice), and the first error follows 23 to 460 cycles later: a stream packet of
-       the early adapter received with other bytes or length than sent, or an AXI request that arrives
-       at the late adapter's manager port in place of the one expected or without having been issued.
-       The direction is A to B in ``bringup_ready_lost_a`` and B to A in the others. Every run reaches
-       the testbench's limit of 40 errors and stops before the retrain, so the checks after it have not
-       run. No RTL assertion fires.
    * - Hold before placement in ``kd_link_tx``
      - ``make synth UNIT=kd_link_tx`` on commit ef98b89 meets setup with +262.5 ps (228,811 cells with 144
        register files, 40,724.9 um2). Its timing before placement shows -17.4 ps of hold slack on a
@@ -69,7 +51,8 @@ Failing tests and missed targets
    * - Layout
      - ``make pnr`` passes for ``kd_regs``, ``kd_crc_rx`` and ``kd_rs_syndrome`` (commit 170c83e),
        ``kd_rx_order`` (commit edb9ddf), ``kd_lane_rx`` (commit 47a7756, with its tap flag), ``kd_retry``
-       (fourth attempt, commit c7d15cd), ``kd_deskew`` (second attempt, commit f684096, RTL of 170c83e), ``kd_ll_port`` (commit 50b39d8), ``kd_credit_report``, ``kd_lane_err`` and
+       (fourth attempt, commit c7d15cd), ``kd_deskew`` (second attempt, commit f684096, RTL of 170c83e),
+       ``kd_ll_port`` (commit 50b39d8), ``kd_credit_report``, ``kd_lane_err`` and
        ``kd_train`` (commit 1d72e96), ``kd_stream`` (second attempt, commit cf8b963, the RTL of 1d72e96),
        ``kd_rs_flitbuf`` (third attempt) and ``kd_rs_chien`` (commit ef3311b), ``kd_pack_slot`` (commit
        024ee13), ``kd_rs_enc`` (commit 1aaa0b4, with the port budgets of ``kd_tx_fec``), ``kd_tx_msgq``
@@ -149,6 +132,18 @@ Weaknesses found by reasoning or probes
 
    * - item
      - reason
+   * - Mode switch in the flits ahead of a late link-up
+     - A receiver follows the control words of flits that arrive before its own link-up, but at the top
+       level no test has such a countdown reach the late adapter: in ``bringup_ready_lost_switch``,
+       with the write to ``MODE_REQ`` 35 to 91 cycles after the early adapter's first flit, the first flit
+       in the new mode leaves 188 to 496 cycles after the late adapter's first flit on seeds 1 to 3. A
+       control flit among early flits is covered only by the unit test ``link_rx_early_up``.
+   * - Bring-up after several lost READYs
+     - While the late adapter is still coming up, the early one replays on every ``REPLAY_TIMEOUT`` without
+       ack progress, and the late adapter's first NAK adds one more. With the reset values the replay
+       limit of 8 asks for a retrain after five or six consecutive losses of the same READY (reasoning,
+       ``design_review.rst`` E2). ``bringup_ready_lost_twice`` covers two losses. What the retrain then does
+       to the late adapter in the align state has not been tested.
    * - Worst stream credit loop of one line
      - The stage budgets of the stream credit loop (``architecture.rst``) put the worst loop of one line at
        160 cycles, above the 150 that 8 KiB of receive buffer covers at 54 bytes per cycle. It needs a
