@@ -11,7 +11,6 @@ task run_bringup_late(string name, output bit found);
   endcase
 endtask
 
-localparam int LATE_READY_RESEND = 512;  // sideband resend period
 localparam int LATE_GAP_LEAD = 400;  // B's traffic starts this long after its lost READY
 localparam int LATE_TIMEOUT = 1024;  // REPLAY_TIMEOUT of B in both tests
 localparam int LATE_REFUSE_EDGE = 40;  // B flits reaching A's pins this long before A's start may be taken
