@@ -14,6 +14,23 @@ function automatic bit is_payload_type(int ftype);
   return ftype == FT_PAYLOAD || ftype == FT_SPLIT;
 endfunction
 
+// HEADER WORD FIELDS
+function automatic int hdr_ftype(bit [31:0] h);
+  return int'(h[1:0]);
+endfunction
+
+function automatic int hdr_seq(bit [31:0] h);
+  return int'(h[12:3]);
+endfunction
+
+function automatic int hdr_ack(bit [31:0] h);
+  return int'(h[19:13]);
+endfunction
+
+function automatic bit hdr_nak(bit [31:0] h);
+  return h[20];
+endfunction
+
 function automatic int fec_t(int fec);
   return (fec == 2) ? 8 : (fec == 1) ? 4 : 0;
 endfunction
@@ -50,9 +67,7 @@ class kd_flit;
 
   // HEADER FIELDS
   function int ftype();
-    bit [31:0] h;
-    h = word(0);
-    return int'(h[1:0]);
+    return hdr_ftype(word(0));
   endfunction
 
   function bit ll();
@@ -62,21 +77,15 @@ class kd_flit;
   endfunction
 
   function int seq();
-    bit [31:0] h;
-    h = word(0);
-    return int'(h[12:3]);
+    return hdr_seq(word(0));
   endfunction
 
   function int ack();
-    bit [31:0] h;
-    h = word(0);
-    return int'(h[19:13]);
+    return hdr_ack(word(0));
   endfunction
 
   function bit nak();
-    bit [31:0] h;
-    h = word(0);
-    return h[20];
+    return hdr_nak(word(0));
   endfunction
 
   function int credit_class();

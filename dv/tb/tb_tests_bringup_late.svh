@@ -18,6 +18,7 @@ localparam int LATE_TAKE_EDGE = 8;  // and this long after it may still be refus
 localparam int LATE_NAK_BOUND = 128;
 localparam int LATE_REPLAY_REACH = 32;  // replay start to the transmit pins
 localparam int LATE_WINDOW = 64;
+localparam int LATE_NO_ACK = 127;  // low 7 bits of sequence 1023
 
 typedef struct {
   longint unsigned t;
@@ -67,11 +68,11 @@ task late_bring_up(string name);
 endtask
 
 function bit late_is_payload(late_hdr_t h);
-  return is_payload_type(int'(h.hdr[1:0]));
+  return is_payload_type(hdr_ftype(h.hdr));
 endfunction
 
 function int late_seq(late_hdr_t h);
-  return int'(h.hdr[12:3]);
+  return hdr_seq(h.hdr);
 endfunction
 
 // Index of the first replayed payload flit of B (a sequence number other than the next new one)
@@ -93,8 +94,8 @@ function int late_a_nak(string name, longint unsigned t_end);
   int bad;
   bad = 0;
   foreach (late_hdrs[0][i]) begin
-    if (late_hdrs[0][i].hdr[20]) return i;
-    if (late_hdrs[0][i].t < t_end && late_hdrs[0][i].hdr[19:13] != 7'h7f) begin
+    if (hdr_nak(late_hdrs[0][i].hdr)) return i;
+    if (late_hdrs[0][i].t < t_end && hdr_ack(late_hdrs[0][i].hdr) != LATE_NO_ACK) begin
       if (bad == 0)
         tb_error($sformatf("%s: header %08h of A @%0d acks before B's flit 0 reached A", name,
                            late_hdrs[0][i].hdr, late_hdrs[0][i].t));
@@ -204,9 +205,9 @@ task bringup_late_gap();
   arrive = late_hdrs[1][first].t + longint'(chan_ba);
   $display("RESULT %s NAK of A @%0d, header %08h, %0d cycles after the gap flit reached A", name,
            t_nak, late_hdrs[0][nak].hdr, longint'(t_nak) - longint'(arrive));
-  if (late_hdrs[0][nak].hdr[19:13] != 7'h7f)
+  if (hdr_ack(late_hdrs[0][nak].hdr) != LATE_NO_ACK)
     tb_error($sformatf("%s: A's first NAK acks %0d, expected 127 (1023)", name,
-                       late_hdrs[0][nak].hdr[19:13]));
+                       hdr_ack(late_hdrs[0][nak].hdr)));
   if (t_nak < a_start || t_nak > arrive + LATE_NAK_BOUND)
     tb_error($sformatf("%s: A's NAK @%0d is not within %0d cycles after the gap flit @%0d", name,
                        t_nak, LATE_NAK_BOUND, arrive));
